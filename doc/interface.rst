@@ -1,0 +1,1617 @@
+=======================================
+Marbach-BBP Interface Specification
+=======================================
+
+.. sectnum::
+
+Marbach-BBP is a complex-SIMD baseband processor subsystem on one clock. An
+RV32IM controller runs programs from its own instruction memory and issues
+vector instructions to an 8-lane ALU cluster and a 4-lane MAC cluster. Both
+clusters use 128 KiB of banked single-port sample memory as operand buffers
+through a statically scheduled crossbar. A DMA engine, a two-antenna front
+end, a code generator with eight contexts and a trigger unit complete the
+block. Every unit on the path of an instruction has a fixed latency, so the
+completion cycle of every vector instruction follows from the program and
+the cycles at which antenna samples arrive.
+
+This document specifies what is seen at the ports and in the registers. It
+is the contract for the RTL, the reference model and the tests. Where two
+requests can meet on one address or resource, the outcome is given in
+section `Ordering and collisions`_.
+
+Ports and parameters
+====================
+
+All ports are synchronous to ``clk_i``. The table below lists the ports of
+``mbp_top``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 6 7 61
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk_i``
+     - in
+     - 1
+     - Clock, 368.64 MHz in the reference flow
+   * - ``rst_ni``
+     - in
+     - 1
+     - Hard reset, active low, synchronized to ``clk_i`` by the integrator
+   * - ``s_axil_aw{addr,valid,ready}``
+     - in/out
+     - 18, 1, 1
+     - Host AXI4-Lite write address, a byte address in the block's 256 KiB window
+   * - ``s_axil_w{data,strb,valid,ready}``
+     - in/out
+     - 32, 4, 1, 1
+     - Host write data
+   * - ``s_axil_b{resp,valid,ready}``
+     - out/in
+     - 2, 1, 1
+     - Host write response (OKAY 0, SLVERR 2, DECERR 3)
+   * - ``s_axil_ar{addr,valid,ready}``
+     - in/out
+     - 18, 1, 1
+     - Host read address
+   * - ``s_axil_r{data,resp,valid,ready}``
+     - out/in
+     - 32, 2, 1, 1
+     - Host read data and response
+   * - ``m_axi_aw{id,addr,len,size,burst,cache,prot,valid,ready}``
+     - out/in
+     - 4, 32, 8, 3, 2, 4, 3, 1, 1
+     - DMA write address. ID 0, size 4 (16 bytes), INCR, cache 0011, prot 000
+   * - ``m_axi_w{data,strb,last,valid,ready}``
+     - out/in
+     - 128, 16, 1, 1, 1
+     - DMA write data. One beat is one bank row
+   * - ``m_axi_b{id,resp,valid,ready}``
+     - in/out
+     - 4, 2, 1, 1
+     - DMA write response
+   * - ``m_axi_ar{id,addr,len,size,burst,cache,prot,valid,ready}``
+     - out/in
+     - 4, 32, 8, 3, 2, 4, 3, 1, 1
+     - DMA read address, with the same fixed fields as the write address
+   * - ``m_axi_r{id,data,resp,last,valid,ready}``
+     - in/out
+     - 4, 128, 2, 1, 1, 1
+     - DMA read data
+   * - ``s_axis_ant0_t{data,valid,ready}``
+     - in/out
+     - 32, 1, 1
+     - Antenna 0 samples, I in bits 31:16 and Q in bits 15:0
+   * - ``s_axis_ant1_t{data,valid,ready}``
+     - in/out
+     - 32, 1, 1
+     - Antenna 1 samples
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt to the host, the OR of the enabled interrupt status bits
+
+Three parameters remove optional hardware. The table below gives their
+effect.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 10 72
+
+   * - Parameter
+     - Default
+     - Effect when 0
+   * - ``HAS_DFE``
+     - 1
+     - The front end is absent. Both ``tready`` outputs stay low, the DFE page reads as zero and ignores writes, and no trigger fires
+   * - ``HAS_CGEN``
+     - 1
+     - The code generator is absent. ALU instructions whose code source is not the instruction trap as illegal, and the CGEN page reads as zero
+   * - ``HAS_BUTTERFLY``
+     - 1
+     - The butterfly mode and twiddle ROM of the MAC cluster are absent, and ``MAC_BFLY`` traps as illegal
+
+Data formats
+------------
+
+A sample is one 32-bit word with the in-phase part I in bits 31:16 and the
+quadrature part Q in bits 15:0, each a two's complement 16-bit number. A
+bank row is four consecutive samples starting at an offset that is a
+multiple of 4. On the AXI4 master, the sample at row offset k occupies bits
+32k+31 to 32k of the beat, and system memory is little endian.
+
+Clock and reset
+===============
+
+All logic runs on ``clk_i``. The antenna sample period at 61.44 Msps is 6
+cycles. Every flop that holds control state is reset synchronously, and no
+behaviour depends on initial values. Memory contents are undefined after a
+hard reset.
+
+Four reset scopes exist. The table below gives what each one resets and
+what it leaves running.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 34 30
+
+   * - Scope
+     - Source
+     - Resets
+     - Keeps
+   * - Hard
+     - ``rst_ni`` low
+     - Everything, including bank ownership and all registers
+     - Nothing. Memory contents are undefined
+   * - Core
+     - ``GLB_CTRL.CORE_RST`` = 1
+     - Controller, both sequencers and queues, both datapaths and accumulators, the code contexts, the trigger table, the fault state of both clusters, and the ownership of every bank owned by the ALU or MAC cluster (it becomes free)
+     - DMA, front end, interrupt controller, mailbox, banks owned by the DMA or the front end, TCM and bank contents
+   * - Channel
+     - ``DFE_CTRL.RESET`` = 1 of one channel
+     - That channel's FIR state, input and output FIFOs, buffer writer and sample counter state other than a preset value
+     - The other channel and every register of the DFE page
+   * - DMA abort
+     - ``DMA_CTRL.ABORT`` written 1
+     - Stops issuing AXI requests and bank accesses, waits for every outstanding response, then goes idle with cause ABORT
+     - Everything else
+
+``GLB_CTRL.CORE_RST`` is 1 after a hard reset, so the core is held in reset
+until the host writes 0. No port accepts a transfer while the logic behind
+it is in reset. During a hard reset every ``ready`` and ``valid`` output is
+low. During a core reset the host gets SLVERR for the VALU, VMAC and CGEN
+pages and for the trigger registers of the EVT page. A front-end channel in
+reset or disabled holds its ``tready`` low. While a DMA abort is in
+progress the DMA accepts no new start. The first cycle after a reset ends
+is a normal cycle: a request presented in it is served.
+
+Address map
+===========
+
+The controller's data accesses and the host use one address map, so one
+register header serves both. The table below lists the regions.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 10 28 28
+
+   * - Region
+     - Base
+     - Size
+     - Controller
+     - Host
+   * - ITCM
+     - 0x0_0000
+     - 64 KiB
+     - Fetch only. A load or store is an access fault
+     - Read and write while the core is in reset, SLVERR otherwise
+   * - DTCM
+     - 0x1_0000
+     - 8 KiB
+     - Byte, halfword and word loads and stores
+     - Read and write while the core is in reset, SLVERR otherwise
+   * - Unmapped
+     - 0x1_2000
+     - 56 KiB
+     - Access fault
+     - DECERR
+   * - Registers
+     - 0x2_0000
+     - 64 KiB
+     - Word loads and stores
+     - Word reads and writes
+   * - Unmapped
+     - 0x3_0000
+     - 64 KiB
+     - Access fault
+     - DECERR
+
+The register region holds one 4 KiB page per unit. The table below gives
+the pages.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 16 72
+
+   * - Page
+     - Base
+     - Contents
+   * - GLB
+     - 0x2_0000
+     - Identification, build options, core reset
+   * - EVT
+     - 0x2_1000
+     - Interrupt controller and the 16 triggers
+   * - XBAR
+     - 0x2_2000
+     - Bank ownership commands and table, bank sample counters
+   * - DMA
+     - 0x2_3000
+     - Descriptor DMA control and status
+   * - VALU
+     - 0x2_4000
+     - ALU cluster status, fault record and retire counter
+   * - VMAC
+     - 0x2_5000
+     - MAC cluster status, fault record, retire counter and result FIFO
+   * - CGEN
+     - 0x2_6000
+     - Eight code contexts
+   * - DFE
+     - 0x2_7000
+     - Two front-end channels
+   * - MBX
+     - 0x2_8000
+     - Mailbox
+   * - (none)
+     - 0x2_9000
+     - Unmapped pages. Access fault for the controller, DECERR for the host
+
+Register access rules
+---------------------
+
+Registers are 32 bits wide and only word accesses are defined. A byte or
+halfword access to the register region is an access fault for the
+controller, and a host write with a strobe other than 1111 gets SLVERR. An
+offset inside a page that names no register is an access fault for the
+controller and SLVERR for the host. Reserved bits read as zero and ignore
+writes. Access types are RO (read only, writes ignored), RW, W1C (write one
+to clear), WO (reads return zero) and RC (read has a side effect, given in
+the description).
+
+The controller and the host share one register bus. The controller always
+wins, and a host access waits until a cycle in which the controller makes
+none, so host traffic never changes the controller's timing. A controller
+register load returns its data with the same latency as a DTCM load, and a
+controller register store takes effect at the end of its memory stage.
+
+Registers
+=========
+
+GLB page
+--------
+
+The global page identifies the block and holds the core reset. The table
+below lists its registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 8 14 56
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``GLB_ID``
+     - RO
+     - 0x4D42_5001
+     - Block identifier
+   * - 0x004
+     - ``GLB_BUILD``
+     - RO
+     - build
+     - Bit 0 HAS_DFE, bit 1 HAS_CGEN, bit 2 HAS_BUTTERFLY, as built
+   * - 0x008
+     - ``GLB_CTRL``
+     - RW
+     - 0x0000_0001
+     - Bit 0 CORE_RST. While 1 the core is in reset. Only the host can write it. A controller write is an access fault
+   * - 0x00C
+     - ``GLB_STATUS``
+     - RO
+     - 0x0000_0001
+     - Bit 0 core in reset, bit 1 ALU cluster faulted, bit 2 MAC cluster faulted, bit 3 DMA busy
+
+EVT page
+--------
+
+The EVT page holds the interrupt controller and the triggers. The interrupt
+sources and their bit positions in ``EVT_IRQ_STATUS`` and both enable
+registers are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 20 72
+
+   * - Bit
+     - Source
+     - Set when
+   * - 0
+     - ALU_FAULT
+     - The ALU cluster faults
+   * - 1
+     - MAC_FAULT
+     - The MAC cluster faults
+   * - 2
+     - DMA_DONE
+     - A descriptor with its interrupt flag completes
+   * - 3
+     - DMA_ERROR
+     - The DMA stops on an error or after an abort
+   * - 4
+     - FE0_OVR
+     - Front-end channel 0 overruns
+   * - 5
+     - FE1_OVR
+     - Front-end channel 1 overruns
+   * - 6
+     - TRIG_MISS
+     - A trigger fires on a later sample than its index
+   * - 7
+     - TRIG_LATE
+     - A job starts later than 9 cycles after its trigger sample
+   * - 8
+     - TRIG_STALE
+     - A trigger is armed for a sample already stored
+   * - 9
+     - H2C_BELL
+     - The host writes ``MBX_H2C_BELL``
+   * - 10
+     - C2H_BELL
+     - The controller writes ``MBX_C2H_BELL``
+   * - 11
+     - MAC_FIFO
+     - A push into the full MAC result FIFO is dropped
+
+The table below lists the EVT registers. Trigger t has its four registers
+at 0x100 + 16t.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 10 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``EVT_IRQ_STATUS``
+     - W1C
+     - 0
+     - Sticky status, one bit per source. A source event in the same cycle as a clear sets the bit
+   * - 0x004
+     - ``EVT_IRQ_EN_HOST``
+     - RW
+     - 0
+     - Enables of ``irq_o``. ``irq_o`` is the OR of status AND this mask, registered
+   * - 0x008
+     - ``EVT_IRQ_EN_CTL``
+     - RW
+     - 0
+     - Enables of the controller's external interrupt (mip.MEIP)
+   * - 0x00C
+     - ``EVT_GUARD``
+     - RW
+     - 0
+     - Bits 15:0 interrupt guard in samples (see `Jobs and interrupts`_)
+   * - 0x010
+     - ``EVT_ARMED``
+     - RO
+     - 0
+     - Bit t is trigger t's armed bit
+   * - 0x014
+     - ``EVT_MISSED``
+     - W1C
+     - 0
+     - Bit t set when trigger t fired on a later sample than its index
+   * - 0x018
+     - ``EVT_LATE``
+     - W1C
+     - 0
+     - Bit t set when trigger t's job started late
+   * - 0x01C
+     - ``EVT_STALE``
+     - W1C
+     - 0
+     - Bit t set when trigger t was armed for a sample already stored
+   * - 0x020
+     - ``EVT_JOB``
+     - RO
+     - 0
+     - Bits 3:0 number of the trigger that started the current job, bit 8 a job is running
+   * - 0x024
+     - ``EVT_JOB_LATE``
+     - RO
+     - 0
+     - Cycles by which the most recent job start was late, saturating at 0xFFFF_FFFF
+   * - 0x100+16t
+     - ``EVT_TRIG_CFG``
+     - RW
+     - 0
+     - Bit 0 ARM. Writing 1 arms the trigger, writing 0 disarms it, and it reads 0 once the trigger has fired. Bit 4 channel
+   * - 0x104+16t
+     - ``EVT_TRIG_INDEX_LO``
+     - RW
+     - 0
+     - Sample index bits 31:0
+   * - 0x108+16t
+     - ``EVT_TRIG_INDEX_HI``
+     - RW
+     - 0
+     - Sample index bits 47:32 in bits 15:0
+   * - 0x10C+16t
+     - ``EVT_TRIG_ENTRY``
+     - RW
+     - 0
+     - Job entry address in the ITCM, bits 15:2
+
+XBAR page
+---------
+
+The XBAR page changes and shows bank ownership and holds the bank sample
+counters. The owner codes are NONE 0, ALU 1, MAC 2, DMA 3 and FE 4. The
+table below lists the registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 10 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``XBAR_OWN_CMD``
+     - WO
+     - \-
+     - Bits 1:0 operation (CLAIM 0, RELEASE 1, TRANSFER 2), bits 6:4 bank, bits 10:8 named current owner (RELEASE, TRANSFER), bits 14:12 new owner (CLAIM, TRANSFER). A rejected command is an access fault for the controller and SLVERR for the host
+   * - 0x004
+     - ``XBAR_OWN_TABLE``
+     - RO
+     - 0
+     - Bits 4b+2:4b owner of bank b in effect, bit 4b+3 a change of bank b is in flight
+   * - 0x040+8b
+     - ``XBAR_RD_COUNT``
+     - RW
+     - 0
+     - Samples read from bank b by accepted steps. A write sets the count
+   * - 0x044+8b
+     - ``XBAR_WR_COUNT``
+     - RW
+     - 0
+     - Samples written to bank b by accepted steps. A write sets the count
+
+DMA page
+--------
+
+The DMA page starts and watches the descriptor engine. The table below
+lists its registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 10 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``DMA_CTRL``
+     - WO
+     - \-
+     - Bit 0 START (starts the list at ``DMA_HEAD``, ignored while busy), bit 1 ABORT
+   * - 0x004
+     - ``DMA_HEAD``
+     - RW
+     - 0
+     - System address of the first descriptor, bits 3:0 read as zero
+   * - 0x008
+     - ``DMA_STATUS``
+     - RO
+     - 0
+     - Bit 0 BUSY, bit 1 DONE (the last list finished without error), bit 2 ERROR, bits 6:4 cause (NONE 0, SLVERR 1, DECERR 2, BANK 3, ABORT 4, DESC 5). START clears DONE, ERROR and cause
+   * - 0x00C
+     - ``DMA_CUR_DESC``
+     - RO
+     - 0
+     - Address of the descriptor being transferred
+   * - 0x010
+     - ``DMA_ERR_DESC``
+     - RO
+     - 0
+     - Address of the descriptor at which the list stopped on an error
+   * - 0x014
+     - ``DMA_DONE_COUNT``
+     - RO
+     - 0
+     - Descriptors completed since the last START
+
+VALU and VMAC pages
+-------------------
+
+Both cluster pages have the same layout. The result FIFO registers exist
+only in the VMAC page. The table below lists the registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 10 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``VSEQ_STATUS``
+     - RO
+     - 0
+     - Bit 0 FAULT, bit 1 BUSY (an instruction is queued or in flight), bits 5:4 cause (REFUSED 1, CONFIG 2), bits 10:8 queue level
+   * - 0x004
+     - ``VSEQ_FAULT_PC``
+     - RO
+     - 0
+     - PC of the instruction that faulted
+   * - 0x008
+     - ``VSEQ_CTRL``
+     - WO
+     - \-
+     - Bit 0 CLEAR. Clears FAULT, cause and the fault PC
+   * - 0x00C
+     - ``VSEQ_RETIRED``
+     - RO
+     - 0
+     - Vector operations retired since the core reset, wrapping at 2^32. It increments in the retire cycle and a load in the next cycle sees it
+   * - 0x010
+     - ``VSEQ_ACC_OVF``
+     - W1C
+     - 0
+     - Bit j set when accumulator j of any lane saturated (ALU, 8 bits) or when lane j's accumulator saturated (MAC, 4 bits)
+   * - 0x020
+     - ``VMAC_RES_MAX``
+     - RO
+     - 0
+     - Magnitude squared of the oldest result FIFO entry
+   * - 0x024
+     - ``VMAC_RES_INDEX``
+     - RC
+     - 0
+     - Bits 11:0 element index of the oldest entry. Reading it pops the FIFO
+   * - 0x028
+     - ``VMAC_RES_STATUS``
+     - RW
+     - 0
+     - Bits 3:0 FIFO level (RO), bit 8 overflow (W1C)
+
+CGEN page
+---------
+
+Context c has its registers at 64c. A context holds two LFSRs A and B of up
+to 25 bits, combined as a Gold code, and an OVSF generator. The table below
+lists the registers of one context.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 10 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``CGEN_POLY_A``
+     - RW
+     - 0
+     - Bits 24:0 feedback taps of LFSR A, bit k the coefficient of x^(k+1). The degree is the highest set bit plus one
+   * - 0x04
+     - ``CGEN_POLY_B``
+     - RW
+     - 0
+     - Feedback taps of LFSR B
+   * - 0x08
+     - ``CGEN_STATE_A``
+     - RW
+     - 0
+     - Bits 24:0 state of LFSR A. A write loads the phase, a read returns the current state
+   * - 0x0C
+     - ``CGEN_STATE_B``
+     - RW
+     - 0
+     - State of LFSR B
+   * - 0x10
+     - ``CGEN_MASK_AI``
+     - RW
+     - 0
+     - Output mask of A for the I branch. The I chip is parity(A AND MASK_AI) XOR parity(B AND MASK_BI)
+   * - 0x14
+     - ``CGEN_MASK_BI``
+     - RW
+     - 0
+     - Output mask of B for the I branch
+   * - 0x18
+     - ``CGEN_MASK_AQ``
+     - RW
+     - 0
+     - Output mask of A for the Q branch
+   * - 0x1C
+     - ``CGEN_MASK_BQ``
+     - RW
+     - 0
+     - Output mask of B for the Q branch
+   * - 0x20
+     - ``CGEN_OVSF``
+     - RW
+     - 0
+     - Bits 8:0 code number, bits 19:16 log2 of the spreading factor (2 to 9), bits 28:20 chip counter (read returns the current one, write loads it)
+   * - 0x24
+     - ``CGEN_JUMP_A``
+     - RW
+     - 0
+     - x^N mod p_A(x) for the next jump
+   * - 0x28
+     - ``CGEN_JUMP_B``
+     - RW
+     - 0
+     - x^N mod p_B(x) for the next jump
+   * - 0x2C
+     - ``CGEN_JUMP_N``
+     - WO
+     - \-
+     - Writing N starts a jump. Both LFSR states are multiplied by their jump polynomial modulo their feedback polynomial and the OVSF chip counter advances by N
+   * - 0x30
+     - ``CGEN_CFG``
+     - RW
+     - 0
+     - Bit 0 Gold enable (0 gives a constant +1 chip), bit 1 OVSF enable, bit 2 zero code (every chip reads as zero)
+
+DFE page
+--------
+
+Channel ch has its registers at 256ch. The table below lists the registers
+of one channel.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 12 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00
+     - ``DFE_CTRL``
+     - RW
+     - 0x0000_0002
+     - Bit 0 ENABLE, bit 1 RESET (channel reset), bits 3:2 log2 of the decimation (1, 2, 4, 8)
+   * - 0x04
+     - ``DFE_TAPS``
+     - RW
+     - 1
+     - Bits 6:0 number of taps, 1 to 32 at decimation 1 and 1 to 64 at decimation 2, 4 or 8
+   * - 0x08
+     - ``DFE_BUF``
+     - RW
+     - 0
+     - Bits 2:0 first bank, bits 6:4 second bank, bits 11:8 log2 of the segment length (6 to 12)
+   * - 0x0C
+     - ``DFE_BUF_BASE``
+     - RW
+     - 0
+     - Bits 11:0 segment base offset, a multiple of the segment length
+   * - 0x10
+     - ``DFE_COUNT_LO``
+     - RW
+     - 0
+     - Index of the next output sample, bits 31:0. Writable while the channel is in reset
+   * - 0x14
+     - ``DFE_COUNT_HI``
+     - RW
+     - 0
+     - Bits 15:0 index bits 47:32
+   * - 0x18
+     - ``DFE_STATUS``
+     - W1C
+     - 0
+     - Bit 0 overrun (sticky)
+   * - 0x1C
+     - ``DFE_LOST_LO``
+     - RO
+     - 0
+     - First lost index bits 31:0
+   * - 0x20
+     - ``DFE_LOST_HI``
+     - RO
+     - 0
+     - First lost index bits 47:32
+   * - 0x40+4k
+     - ``DFE_COEF``
+     - RW
+     - 0
+     - Bits 15:0 coefficient k (k = 0 to 31) of the symmetric FIR, two's complement
+
+MBX page
+--------
+
+The mailbox carries four message words in each direction. The table below
+lists its registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 18 8 10 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x00+4i
+     - ``MBX_H2C_MSG``
+     - RW
+     - 0
+     - Host to controller word i. Written by the host, read by both
+   * - 0x10+4i
+     - ``MBX_C2H_MSG``
+     - RW
+     - 0
+     - Controller to host word i. Written by the controller, read by both
+   * - 0x20
+     - ``MBX_H2C_BELL``
+     - WO
+     - \-
+     - A host write sets H2C_BELL in ``EVT_IRQ_STATUS``
+   * - 0x24
+     - ``MBX_C2H_BELL``
+     - WO
+     - \-
+     - A controller write sets C2H_BELL in ``EVT_IRQ_STATUS``
+
+A write by the wrong side to a message word or doorbell is ignored and
+answers OKAY. The test programs of the project end by writing a nonzero
+word to ``MBX_C2H_MSG0`` (1 for pass, any other value a fail code).
+
+Controller
+==========
+
+The controller implements RV32IM with Zicsr in machine mode. It has five
+stages: fetch (IF), decode (ID), execute (EX), memory (MEM) and writeback
+(WB). It issues at most one instruction per cycle, forwards every result
+that exists, and stalls only for the hazards listed in
+`Controller timing`_.
+
+Instructions come from the ITCM. A fetch outside the ITCM is an instruction
+access fault. Data accesses go to the DTCM or the register region. A
+misaligned load or store traps with the misaligned cause, and is never split.
+
+CSRs
+----
+
+The table below lists the CSRs. Any other CSR number, and a write to a read
+only CSR, is an illegal instruction.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 8 66
+
+   * - Number
+     - Name
+     - Access
+     - Contents
+   * - 0x300
+     - ``mstatus``
+     - RW
+     - MIE (bit 3), MPIE (bit 7). MPP (bits 12:11) reads 11. Other bits read 0
+   * - 0x301
+     - ``misa``
+     - RO
+     - 0x4000_1100 (RV32, I, M)
+   * - 0x304
+     - ``mie``
+     - RW
+     - MEIE (bit 11), ALU fault (bit 16), MAC fault (bit 17)
+   * - 0x305
+     - ``mtvec``
+     - RW
+     - Trap vector, direct mode only. Bits 1:0 read 0
+   * - 0x340
+     - ``mscratch``
+     - RW
+     - Scratch
+   * - 0x341
+     - ``mepc``
+     - RW
+     - Exception PC. Bits 1:0 read 0
+   * - 0x342
+     - ``mcause``
+     - RW
+     - Trap cause
+   * - 0x343
+     - ``mtval``
+     - RW
+     - Faulting address, or the instruction word for an illegal instruction, or the PC for EBREAK, else 0
+   * - 0x344
+     - ``mip``
+     - RO
+     - MEIP (bit 11), ALU fault pending (bit 16), MAC fault pending (bit 17)
+   * - 0xB00, 0xB80
+     - ``mcycle``, ``mcycleh``
+     - RW
+     - Cycles since the core reset ended
+   * - 0xB02, 0xB82
+     - ``minstret``, ``minstreth``
+     - RW
+     - Instructions retired. A read returns the count of instructions retired before the reading one
+   * - 0xF11 to 0xF14
+     - ``mvendorid``, ``marchid``, ``mimpid``, ``mhartid``
+     - RO
+     - 0
+   * - 0x7C0, 0x7C1, 0x7C2
+     - ``lp0start``, ``lp0end``, ``lp0count``
+     - RW
+     - Hardware loop 0 (inner): first instruction, last instruction, iterations left
+   * - 0x7C4, 0x7C5, 0x7C6
+     - ``lp1start``, ``lp1end``, ``lp1count``
+     - RW
+     - Hardware loop 1 (outer)
+
+Traps
+-----
+
+Exceptions are precise. The table below lists the trap causes written to
+``mcause``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 28 58
+
+   * - mcause
+     - Cause
+     - Raised by
+   * - 0
+     - Instruction misaligned
+     - A taken branch or jump whose target is not a multiple of 4. The branch traps, mtval is the target
+   * - 1
+     - Instruction access fault
+     - Fetch outside the ITCM
+   * - 2
+     - Illegal instruction
+     - An unknown or reserved encoding, an unknown CSR, a write to a read-only CSR, and every failed vector check of `Vector instruction checks`_
+   * - 3
+     - Breakpoint
+     - EBREAK
+   * - 4, 6
+     - Load, store misaligned
+     - Natural alignment violated
+   * - 5, 7
+     - Load, store access fault
+     - An unmapped address, a load or store to the ITCM, a byte or halfword access to the register region, an offset that names no register, a controller write to ``GLB_CTRL``, and a rejected ownership command
+   * - 11
+     - ECALL
+     - ECALL
+   * - 0x8000_000B
+     - External interrupt
+     - Enabled EVT sources (mip.MEIP)
+   * - 0x8000_0010
+     - ALU cluster fault
+     - ``VSEQ_STATUS.FAULT`` of the ALU cluster
+   * - 0x8000_0011
+     - MAC cluster fault
+     - ``VSEQ_STATUS.FAULT`` of the MAC cluster
+
+A trap saves the PC of the trapping instruction in ``mepc``, copies MIE to
+MPIE and clears MIE, and continues at ``mtvec``. MRET restores MIE from
+MPIE, sets MPIE and continues at ``mepc``. When several interrupts are
+pending, the ALU fault is taken first, then the MAC fault, then the external
+interrupt.
+
+Hardware loops
+--------------
+
+Two hardware loops run without overhead. Loop l repeats the instructions
+from ``lplstart`` to ``lplend`` (both inclusive). When the fetch stage
+fetches the instruction at ``lplend`` while ``lplcount`` is greater than 1,
+it fetches ``lplstart`` next without a bubble and the count decreases by
+one when that instruction leaves execute. When the count is 1 the loop
+falls through and the count becomes 0. A count of 0 disables the loop.
+Loop 0 is checked before loop 1, so loop 0 is the inner loop. When both
+end on one instruction and loop 0 falls through, loop 1 takes its redirect
+in the same fetch.
+
+A taken branch or jump at ``lplend`` goes to its target and leaves the
+count unchanged. A trap taken on the instruction at ``lplend`` leaves the
+count unchanged, so the loop continues after MRET returns to it. A loop
+CSR written by an instruction at address a takes effect for fetches from
+a+12 on, so the last write to a loop's CSRs must come at least two
+instructions before its ``lplend`` instruction is reached.
+
+Vector issue
+------------
+
+Opcode custom-0 carries ALU cluster instructions and custom-1 MAC cluster
+instructions (section `Vector instructions`_). The rs1 and rs2 values are
+read in execute, with forwarding as for any instruction. The checks of
+`Vector instruction checks`_ are made in execute. A failing check is an
+illegal-instruction trap. A passing instruction enters its cluster queue
+at the end of execute.
+
+When the queue is full, the instruction waits in execute. It enters the
+queue at the end of the cycle after the cluster starts its oldest entry.
+The faulted check is repeated in every cycle of the wait and in the push
+cycle, so a fault raised during the wait turns the waiting instruction into
+its trap. A faulted cluster's queue takes no writes. This wait is the only
+data-dependent wait of the controller, and the reference model computes it
+from the cluster's start cycles.
+
+Jobs and interrupts
+-------------------
+
+A job is the code that a trigger starts. The controller waits for a job
+with WFI. When a trigger fires while the controller waits, the job's first
+instruction, at the trigger's entry address, is in execute exactly 9 cycles
+after the trigger sample entered its bank. A job runs until the next WFI
+enters execute. A job start wins over an interrupt in the same cycle. From
+a job start to the WFI that ends the job, the external interrupt is held
+pending and is taken only after that WFI.
+
+The external interrupt is taken only while no job runs and while every
+armed trigger's index is more than ``EVT_GUARD`` samples ahead of its
+channel's next sample index. Otherwise it stays pending. A handler that
+returns to WFI within 6 x ``EVT_GUARD`` - 10 cycles of being taken keeps
+every job start on time at decimation 1.
+
+The ALU and MAC fault interrupts are never held by a job. A cluster fault
+is taken at a latency that follows from the program, so a job that waits
+for a retire counter of a faulted cluster reaches its handler instead of
+hanging.
+
+Controller timing
+-----------------
+
+Every hazard has a fixed penalty. The table below gives the cycles lost
+against one instruction per cycle. A penalty is the number of cycles for
+which execute holds no instruction, or holds one instruction longer than one
+cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 10 50
+
+   * - Case
+     - Cycles
+     - Rule
+   * - Taken branch, JAL, JALR, MRET
+     - 2
+     - Resolved in execute. The target is in execute 3 cycles after the branch
+   * - Not taken branch
+     - 0
+     - Fetch continues in sequence
+   * - Load followed by a dependent instruction
+     - 1
+     - Both DTCM and register loads. The dependent instruction is in execute 2 cycles after the load
+   * - MUL, MULH, MULHSU, MULHU followed by a dependent instruction
+     - 1
+     - The product is forwarded from the memory stage's end
+   * - DIV, DIVU, REM, REMU
+     - 33
+     - The divide stays 34 cycles in execute, for every operand value including division by zero and overflow
+   * - CSR instruction
+     - 0
+     - Read and written in execute. The next instruction sees the new value
+   * - Hardware loop redirect
+     - 0
+     - See `Hardware loops`_
+   * - Exception
+     - 3
+     - Taken in the memory stage. The handler's first instruction is in execute 3 cycles after the trapping instruction's memory stage
+   * - Interrupt
+     - 3
+     - Taken on the instruction in execute, which does not complete. The handler's first instruction is in execute 4 cycles later. A divide in execute completes first, and a bubble in execute delays the interrupt to the next instruction
+   * - Full cluster queue
+     - data
+     - See `Vector issue`_
+   * - WFI with a job start due
+     - \-
+     - The job's first instruction is in execute 4 cycles after the WFI's execute cycle, or 9 cycles after the trigger sample, whichever is later
+
+A job start is on time when the WFI enters execute no later than 5 cycles
+after the trigger sample entered its bank. A WFI that enters execute while
+no job start or interrupt is due makes the controller wait from the next
+cycle. An interrupt that arrives during the wait is taken with ``mepc`` set
+to the instruction after the WFI, and its handler's first instruction is
+in execute 4 cycles after the cycle in which it became pending, enabled and
+allowed.
+
+Vector instructions
+===================
+
+Encoding
+--------
+
+Vector instructions use the R-type layout. The table below gives the
+fields.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 68
+
+   * - Bits
+     - Field
+     - Use
+   * - 6:0
+     - opcode
+     - 0001011 custom-0 (ALU cluster), 0101011 custom-1 (MAC cluster)
+   * - 11:7
+     - rd
+     - Modifiers of an operation. Must be 0 for a configuration write
+   * - 14:12
+     - funct3
+     - 000 operation, 001 configuration write. Others are illegal
+   * - 19:15
+     - rs1
+     - Operation: length L (2 to 4096). Configuration write: the data word
+   * - 24:20
+     - rs2
+     - Operation: the operand word. Must be 0 for a configuration write
+   * - 31:25
+     - funct7
+     - Operation number, or the configuration register index
+
+In assembly a vector operation is written with ``.insn r``, for example
+``.insn r 0x0b, 0, 0, x1, a0, a1`` for an ALU correlate of length a0 in one
+stream mode with operand a1.
+
+ALU operations
+--------------
+
+The ALU operations are listed below. A, B and S are the cluster's streams,
+and code_j(n) is the code of accumulator j for element n (section
+`Codes`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 22 60
+
+   * - funct7
+     - Name
+     - Load modes
+     - Function
+   * - 0
+     - CORR
+     - ONE, TWO, BCAST
+     - Correlate: acc[lane][j] += code_j(n) x sample, for all 8 j, with dumps (section `Dumps`_)
+   * - 1
+     - DESCR
+     - ONE
+     - Descramble: S[n] = sat16(code_0(n) x A[n])
+   * - 2
+     - ADD
+     - OPND
+     - S[n] = sat16(A[n] + i^r x B[n])
+   * - 3
+     - SUB
+     - OPND
+     - S[n] = sat16(A[n] - i^r x B[n])
+   * - 4
+     - MAX
+     - OPND
+     - S[n] = (max(A.I, B.I), max(A.Q, B.Q))
+   * - 5
+     - MIN
+     - OPND
+     - S[n] = (min(A.I, B.I), min(A.Q, B.Q))
+   * - 6
+     - THR
+     - ONE
+     - S[n] = A[n] when abs(A.I) + abs(A.Q) >= T, else 0
+
+sat16 saturates I and Q separately to the range -32768 to 32767. The
+operand word gives r in bits 1:0 for ADD and SUB, and the threshold T in
+bits 16:0 for THR. For CORR and DESCR, operand bit 31 conjugates context
+codes in composition. Other operand bits are ignored.
+
+The modifier field of an ALU operation holds the load mode in bits 1:0
+(ONE 0, TWO 1, OPND 2, BCAST 3), the code source in bits 3:2 (INSTR 0, CTX
+1, CTXB 2, COMP 3) and CLR in bit 4, which clears every accumulator before
+the first update. The load modes are given in `Load modes`_.
+
+MAC operations
+--------------
+
+The MAC operations are listed below. The product shift sh is operand bits
+2:0 and must be 0 to 4. The modifier field holds CONJ in bit 0, which
+conjugates B, and CLR in bit 1. Bits 4:2 must be 0.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 10 82
+
+   * - funct7
+     - Name
+     - Function
+   * - 0
+     - CMAC
+     - acc[lane] += (A[n] x B[n]) >> sh, with dumps
+   * - 1
+     - CMUL
+     - S[n] = sat16(round(A[n] x B[n] / 2^15))
+   * - 2
+     - MAG2
+     - acc[lane] += (A.I^2 + A.Q^2) >> sh, with dumps
+   * - 3
+     - SEARCH
+     - Running maximum of A.I^2 + A.Q^2 over the vector with its element index, earliest index on a tie. At retire the maximum and index enter the result FIFO
+   * - 4
+     - BFLY
+     - One radix-2 decimation-in-time stage, stage number in operand bits 3:0, twiddles from the ROM, scaled by one half
+   * - 5
+     - COPY
+     - S[n] = A[n]. With a bit-reversed A stream this is the FFT reorder pass
+
+Configuration registers
+-----------------------
+
+A configuration write (funct3 001) writes the rs1 value to the cluster's
+configuration register named by funct7. It travels through the queue in
+program order and applies to the next operation that starts after it. The
+table below lists the configuration registers. An index not listed is
+illegal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - Index
+     - Name
+     - Fields
+   * - 0, 2, 4
+     - ``DESC_A0``, ``DESC_B0``, ``DESC_S0``
+     - Bits 11:0 start offset, bits 14:12 bank, bits 17:16 mode (LINEAR 0, CIRC 1, BITREV 2), bits 29:18 stride (two's complement, -2048 to 2047)
+   * - 1, 3, 5
+     - ``DESC_A1``, ``DESC_B1``, ``DESC_S1``
+     - Bits 11:0 circular base, bits 28:16 circular length in samples (CIRC), or bits 19:16 log2 span (BITREV, 1 to 12)
+   * - 6
+     - ``POST``
+     - Bits 12:0 dump period P (0 for no dump, up to 4096), bits 20:16 dump shift (0 to 31)
+   * - 7
+     - ``CODE``
+     - ALU only. Bits 3j+2:3j the instruction code of accumulator j
+   * - 8
+     - ``CTXBASE``
+     - ALU only. Bits 2:0 context base
+
+Every configuration register is 0 after a core reset.
+
+Vector instruction checks
+-------------------------
+
+The controller checks every vector instruction in execute. Any of the
+following is an illegal-instruction trap:
+
+* funct3 other than 000 and 001, or a nonzero rd or rs2 field of a
+  configuration write, or a configuration index not listed;
+* an operation number that the cluster does not have, or ``MAC_BFLY`` in a
+  build without the butterfly;
+* for an operation, a length L outside 2 to 4096 (the full 32-bit rs1 value
+  is compared);
+* an ALU load mode not listed for the operation, a code source other than
+  INSTR for an operation other than CORR and DESCR, or a code source other
+  than INSTR in a build without the code generator;
+* a MAC product shift above 4, or nonzero modifier bits 4:2;
+* a cluster that is absent from the build, or whose ``VSEQ_STATUS.FAULT``
+  is set.
+
+Stream descriptors
+------------------
+
+A stream descriptor names a bank, a start offset, a stride and a mode.
+Element n of a stream has the offset given below, where o is the start
+offset, s the stride, c the circular base and len the circular length.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 44 42
+
+   * - Mode
+     - Offset of element n
+     - Rules
+   * - LINEAR
+     - (o + n x s) mod 4096
+     - Any stride
+   * - CIRC
+     - c + ((o - c + n x s) mod len)
+     - c and len multiples of 4, c + len <= 4096, c <= o < c + len, 4 x abs(s) <= len
+   * - BITREV
+     - (o + rev(n mod 2^span) + (n - n mod 2^span)) mod 4096, where rev reverses the low span bits
+     - Stride ignored
+
+A descriptor that breaks its rules, a reserved mode, or two streams of one
+instruction on one bank is a configuration error that faults the cluster
+at the instruction's start.
+
+Load modes
+----------
+
+The ALU load modes are listed below. Unused lanes are masked, and their
+input registers hold their value.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 30 28
+
+   * - Mode
+     - Lanes 0 to 3
+     - Lanes 4 to 7
+     - Streams
+   * - ONE
+     - Elements 4g to 4g+3 of A
+     - Masked
+     - A, and S for DESCR and THR
+   * - TWO
+     - Elements of A
+     - The same elements of B, same code phase
+     - A, B
+   * - OPND
+     - A as input, B as second operand
+     - Masked
+     - A, B, S
+   * - BCAST
+     - Lane k holds A[n-7+k] from an 8-sample delay line
+     - Same
+     - A (one sample per step)
+
+In BCAST the delay line is cleared at the start, so lane k holds zero while
+n-7+k is negative.
+
+Element rate
+------------
+
+The element rate of an operation is fixed at its start. Each stream allows
+a rate from its descriptor: 4 elements per cycle for an odd stride, 2 for a
+stride of 2 modulo 4, and 1 for a stride of 0 modulo 4 and for BITREV. BCAST
+allows 1. The rate is the largest of 4, 2, 1, 1/2, 1/4, 1/8 and 1/16
+elements per cycle that all of these hold for:
+
+* every stream of the operation allows it (A, B and S of element
+  operations, A and B of CORR);
+* for CORR with a dump period P > 0 in ONE or TWO mode, the elements per
+  step divide P, and rate x R / P <= c, where R is 8 in ONE mode and 16 in
+  TWO mode and c is the rate the S stream allows;
+* for the MAC, rate x R / P <= c as well, with R = 4.
+
+A rate of 4, 2 or 1 issues one step of 4, 2 or 1 elements per cycle. A
+rate of 1/2, 1/4, 1/8 or 1/16 issues one step of 1 element every 2, 4, 8 or
+16 cycles. An operation of length L has G = ceil(L / e) steps of e elements,
+the last one possibly partial.
+
+Codes
+-----
+
+A code is 3 bits: a zero flag in bit 2 and a rotation r in bits 1:0. It
+multiplies a sample by i^r, or by zero when the zero flag is set, so
+i x (I, Q) = (-Q, I). Negation saturates, so -(-32768) is 32767. The code
+of accumulator j for element n comes from the source given by the
+operation's code source:
+
+* INSTR: ``CODE`` bits 3j+2:3j, the same for every element;
+* CTX: chip n of context j;
+* CTXB: chip n of context (``CTXBASE`` + j) mod 8;
+* COMP: the instruction code composed with chip n of context (``CTXBASE``
+  + j) mod 8. The zero flags are ORed and the rotations add modulo 4. With
+  operand bit 31 set, the context's rotation is negated first.
+
+Chip n means the n-th chip that the context delivers after the operation
+starts. In ONE and TWO mode a context delivers one chip per element and A
+and B of one element share a chip. In BCAST it delivers one chip per
+element, and every lane takes the same chip.
+
+Dumps
+-----
+
+A CORR with a dump period P > 0 dumps its accumulators at the end of every
+period. A dump sums the lanes of each stream separately (lanes 0 to 3 for
+A, lanes 4 to 7 for B in TWO mode), shifts right arithmetically by the
+``POST`` shift with convergent rounding (round half to even), saturates to
+16 bits per part, sends the results to the S stream in order (stream A
+codes 0 to 7, then stream B codes 0 to 7) and clears the dumped
+accumulators. Elements after the last full period stay in the accumulators.
+With P = 0 nothing is dumped, and accumulation continues across
+instructions until an operation with CLR.
+
+In BCAST mode there is no lane sum. Accumulator j accumulates elements n
+with n >= 7 + 8j only, and it is dumped after element n whenever
+n - 6 - 8j is a positive multiple of P. P must then be a multiple of 8 and
+at least 64, otherwise the operation is a configuration error. A dump of
+accumulator j sends lanes 0 to 7 in order, so the results come in lag order
+8j + k.
+
+The accumulators saturate at 32 bits per part. A saturating update sets
+the sticky bit j of ``VSEQ_ACC_OVF``.
+
+Vector timing
+=============
+
+The cycle numbers in this section are relative to the start cycle s of one
+operation. A step is presented at a crossbar port in cycle p, enters its
+bank in cycle p+1, and returns read data at the port in cycle p+3.
+
+Queue and start
+---------------
+
+Each cluster has a queue of 4 entries for operations and configuration
+writes. An entry pushed at the end of execute cycle e can start in cycle
+e+1 at the earliest. A configuration write at the head of the queue starts
+in the first cycle it is there and frees its entry. An operation at the
+head starts in the first cycle s that meets all of the following rules:
+
+#. s is after the cycle in which the previous operation of the cluster
+   presented its last read step;
+#. every bank read by the operation has no access of an earlier operation
+   presented at or after s+1;
+#. the operation's S bank has no access of an earlier operation presented
+   at or after its first store cycle;
+#. the S port has no store of an earlier operation presented at or after
+   the operation's first store cycle.
+
+The accumulator rule of the architecture (no accumulator still being
+updated) follows from rule 1, because every operation updates its
+accumulators at the same depth. A queue entry frees in its start cycle. An
+operation that meets a configuration error faults in its start cycle and
+presents nothing.
+
+ALU cluster pipeline
+--------------------
+
+The table below gives the cycles of the ALU cluster. Step g is presented
+at the read ports in cycle s + 1 + g x k, where k is the step interval (1
+for rates of 1 and more).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Cycle
+   * - Read step g presented at the A and B ports
+     - s + 1 + g k
+   * - Read step g enters its bank
+     - s + 2 + g k
+   * - Read data of step g at the port
+     - s + 4 + g k
+   * - Element results of step g presented at the S port
+     - s + 7 + g k
+   * - Accumulator update of step g
+     - s + 6 + g k
+   * - First result of a dump after step g presented at the S port
+     - s + 10 + g k
+
+Dump results leave at c results per cycle, where c is the rate that the S
+stream allows, so a dump of R results occupies the S port for ceil(R / c)
+cycles.
+
+An operation retires in the cycle its last result enters its bank, or in
+the cycle of its last accumulator update if that is later. The retire
+increments ``VSEQ_RETIRED``.
+
+MAC cluster pipeline
+--------------------
+
+The MAC cluster uses the same step timing. Element results of step g are
+presented at the S port in cycle s + 9 + g k, accumulator updates are made
+in cycle s + 7 + g k, and the first result of a dump after step g is
+presented in cycle s + 11 + g k. A SEARCH operation pushes its result into
+the FIFO in its retire cycle.
+
+Faults
+------
+
+A refused step is reported at its port in cycle p+2. The cluster then
+faults. It presents no step from cycle p+3 on, discards the read data still
+returning, empties its queue at the end of cycle p+2, records the PC of the
+operation that made the step and the cause REFUSED, and sets ALU_FAULT or
+MAC_FAULT. ``VSEQ_STATUS.FAULT`` reads 1 from cycle p+3, and the controller
+sees the fault from the same cycle. A configuration error faults the
+cluster in the same way at the operation's start cycle s, with ``FAULT``
+visible from s+1. A faulted operation does not retire.
+
+Sample memory and crossbar
+==========================
+
+Banks
+-----
+
+Each of the 8 banks holds 4096 samples in four sub-blocks of 1024 words.
+Sub-block k holds the offsets equal to k modulo 4. A step reads or writes
+up to 4 samples in distinct sub-blocks, and each bank has its own address
+generator that computes a stream's offsets. A stream is opened by its first
+step, which carries the descriptor, and each later step advances it by the
+number of elements it carries. A read step's data returns in element order.
+
+Ownership
+---------
+
+Each bank has at most one owner: NONE, ALU, MAC, DMA or FE. The ports and
+their owners are ALU A, B and S (ALU), MAC A, B and S (MAC), DMA (DMA) and
+FE0 and FE1 (FE). Ownership changes by writes to ``XBAR_OWN_CMD`` from the
+controller or the host. The rules are:
+
+* CLAIM takes a free bank for the new owner;
+* RELEASE frees a bank held by the named owner;
+* TRANSFER hands a bank from the named current owner to a new owner in one
+  write;
+* a CLAIM on an owned bank, any command on a bank with a change in flight,
+  a RELEASE or TRANSFER whose named owner is not the current one, and a
+  TRANSFER or CLAIM to NONE or to the current owner are rejected;
+* an accepted command made in cycle m (the store's memory stage, or the
+  host's bus cycle) takes effect in cycle m+2. A step entering the bank in
+  cycle m+2 sees the new owner, and one entering in m+1 the old owner;
+* a rejected command changes nothing. It is a precise store access fault
+  for the controller and SLVERR for the host, and nothing stalls.
+
+Ownership is checked when a step enters its bank. A step whose port's owner
+does not hold the bank is refused, makes no access, is not counted, and
+faults its owner. An accepted read step returns its data to the port that
+made it even when the bank has changed owner since, so a hand-over takes
+two cycles and the old owner's data drains. Two steps entering one bank in
+one cycle cannot occur in a correct program. When it happens, the lower
+numbered port is served and the others are refused.
+
+Bank counters
+-------------
+
+Each bank counts the samples read and written by its accepted steps, in
+``XBAR_RD_COUNT`` and ``XBAR_WR_COUNT``.
+
+DMA
+===
+
+Descriptors
+-----------
+
+The DMA walks a list of descriptors in system memory. A descriptor is 16
+bytes at a 16-byte aligned address, read in one beat. The table below gives
+its words.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Word
+     - Fields
+   * - 0
+     - Address of the next descriptor, bits 3:0 ignored
+   * - 1
+     - System address of the data, 16-byte aligned
+   * - 2
+     - Bits 11:0 bank offset (a multiple of 4), bits 14:12 bank, bits 26:16 row count (1 to 1024)
+   * - 3
+     - Bit 0 direction (LOAD 0 from system memory to the bank, SAVE 1 from the bank to system memory), bit 1 interrupt on completion, bit 2 last descriptor
+
+A descriptor is bad when its row count is 0, its rows pass the end of the
+bank, its system address is not 16-byte aligned or its offset is not a
+multiple of 4. A bad descriptor stops the list with cause DESC.
+
+Transfers
+---------
+
+The DMA moves one bank row per beat with INCR bursts of up to 16 beats that
+never cross a 4 KiB boundary, and keeps up to 8 bursts outstanding. It
+prefetches the next descriptor while the current one transfers. A
+descriptor completes when all its bank accesses are done and all its AXI
+responses have returned. When two consecutive descriptors have different
+directions, the data transfers of the second start only after the first
+has completed. Descriptors of one direction overlap.
+
+The DMA accesses only banks that it owns, through the DMA port. When a
+command takes a bank from the DMA while a descriptor on that bank is not
+complete, the DMA faults at that change with cause BANK. A refused step
+also faults it with cause BANK.
+
+Errors and abort
+----------------
+
+An SLVERR or DECERR on any channel, a bad descriptor or a BANK fault stops
+the list. The DMA issues nothing new, waits for all outstanding responses,
+records the descriptor address in ``DMA_ERR_DESC`` and the cause, and sets
+DMA_ERROR. A read beat with an error response, and every read beat that
+arrives after a fault, is not written to the bank. Write beats still owed
+after a fault are sent with all strobes low. An abort stops issuing in the
+same way and ends with cause ABORT. The first cause is kept when several
+occur.
+
+Host interface
+==============
+
+The AXI4-Lite slave takes one write and one read at a time. A request
+waits while the controller uses the register bus, so its response time is
+not fixed. TCM accesses are served only while the core is in reset and get
+SLVERR otherwise. A byte write to a TCM uses the strobes. Addresses outside
+the map get DECERR.
+
+Code generator
+==============
+
+Each context produces one chip per element it is asked for. A chip is the
+pair of branch chips (cI, cQ) of the Gold code, each +1 or -1, multiplied
+by the OVSF chip, and it is delivered as a code with rotation 0 for
+(+1, +1), 1 for (-1, +1), 2 for (-1, -1) and 3 for (+1, -1), so the short
+multiplier applies (cI + i cQ) up to the common factor 1 + i. An LFSR
+advances one state per chip. The OVSF chip of code number m at chip counter
+t is the parity of (m AND bitrev(t)) over log2 SF bits, +1 for even parity.
+A context advances only when the ALU cluster consumes its chips.
+
+A write to a context register made in cycle m (the store's memory stage)
+takes effect for the chips of steps presented from cycle m+3 on. A jump
+advances the state that the context would have in cycle m+3 by N chips, so
+a jump in the middle of a vector lands on a known element.
+
+Front end
+=========
+
+Each channel accepts one sample per cycle at most on its AXI4-Stream input
+and holds ``tready`` high while it is enabled and out of reset. A symmetric
+FIR with real 16-bit coefficients, 6 multipliers per channel, computes only
+the outputs that the decimation keeps. Output n is y[n] = sat16(round(sum
+over taps of h[t] x[nD - t] / 2^15)) with convergent rounding, where D is
+the decimation and the coefficients h[t] = h[N-1-t] come from
+``DFE_COEF``. The output of index n enters its bank 12 cycles after the
+input beat that completes it.
+
+Output n goes to offset base + (n mod len) of the first bank when
+floor(n / len) is even and of the second when it is odd, where len is the
+segment length. A channel may name one bank twice for one circular buffer.
+An input beat that finds the input FIFO full, or an output that still finds
+its bank not owned by FE when the output FIFO of 8 entries is full, is an
+overrun. The sample is dropped, the channel records the first lost index,
+sets its overrun bit and raises FE0_OVR or FE1_OVR. Every other sample is
+stored exactly once.
+
+Triggers
+========
+
+A trigger has a channel, a 48-bit sample index, an entry address and an
+armed bit. It fires when the first sample of its channel with an index at
+or after its own enters the bank. A fire on a later index sets its missed
+bit. Index comparisons are modulo 2^48 over half the range, so the counter
+may wrap. Arming a trigger whose index is before the channel's next index
+sets its stale bit and does not arm it.
+
+A fired trigger starts its job 9 cycles after the sample entered its bank
+when the controller is waiting. Otherwise the job starts when the
+controller next reaches WFI, the late bit is set and ``EVT_JOB_LATE`` holds
+the lateness. Two triggers that fire on one sample start in trigger-number
+order, the second one late.
+
+Ordering and collisions
+=======================
+
+The table below gives the outcome wherever two requests can meet on one
+address or resource.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Outcome
+   * - Host and controller on one register in one cycle
+     - The controller's access is made first. The host's is made in a later cycle and sees the controller's write
+   * - Controller and host ownership commands in one cycle
+     - The controller's is made first. The host's then finds the bank with a change in flight and gets SLVERR if both name one bank
+   * - Two ownership commands on one bank in consecutive cycles
+     - The second is rejected, because the first is in flight
+   * - A step entering a bank in the cycle a command on it takes effect
+     - The step sees the new owner
+   * - A trigger that fires in the cycle a job's WFI enters execute
+     - The job starts on time (9 cycles after the sample)
+   * - A job start and an interrupt in one cycle
+     - The job starts. The interrupt stays pending until the job ends
+   * - Two triggers on one sample
+     - The lower-numbered trigger starts its job. The other starts at the next WFI, late
+   * - A host write to a W1C status bit in the cycle the source sets it
+     - The bit stays set
+   * - A cluster fault in the cycle a vector instruction is pushed
+     - The instruction traps and the queue takes no write
+   * - A configuration write and a running operation
+     - The running operation keeps the configuration latched at its start
+   * - A context write and a running operation
+     - The write takes effect for steps presented from 3 cycles after the store's memory stage
+   * - DMA SAVE followed by LOAD on the same rows
+     - The LOAD's data transfers start after the SAVE has completed

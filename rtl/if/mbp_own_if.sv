@@ -1,0 +1,17 @@
+// ============================================================================
+// mbp_own_if.sv  Bank ownership in effect, from the crossbar
+// ============================================================================
+
+// owner is the table in effect this cycle. pending marks a bank with an
+// accepted change that is not yet in effect.
+interface mbp_own_if;
+  import mbp_pkg::*;
+
+  owner_e [NUM_BANKS-1:0] owner;
+  logic   [NUM_BANKS-1:0] pending;
+  logic   [NUM_OWNERS-1:0] refused;
+
+  modport xbar(output owner, output pending, output refused);
+
+  modport user(input owner, input pending, input refused);
+endinterface
