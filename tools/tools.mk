@@ -1,0 +1,74 @@
+# ============================================================================
+# tools.mk  Tool names and options of the flow
+# ============================================================================
+
+PYTHON ?= python3
+
+# ----------------------------------------------------------------------------
+# Lint
+# ----------------------------------------------------------------------------
+# $(1) file list, $(2) top, $(3) parameters as NAME=VALUE
+
+# A slang waiver is a line "// slang: -Wno-NAME  reason" in the waiver file
+SLANG_WAIVERS = $(shell sed -n 's|^// *slang: *\(-W[A-Za-z0-9-]*\).*|\1|p' $(LINT_WAIVERS))
+
+LINT = verilator --lint-only -Wall --top-module $(2) $(addprefix -G,$(3)) \
+           $(LINT_WAIVERS) -f $(1) $(MACRO_MODELS) && \
+       slang --quiet -Werror $(SLANG_WAIVERS) --top $(2) $(addprefix -G,$(3)) \
+           -f $(1) $(MACRO_MODELS)
+
+# ----------------------------------------------------------------------------
+# Elaboration check
+# ----------------------------------------------------------------------------
+# Macros stay black boxes. Their models only declare the ports and are not judged.
+
+ELAB = gatesyn lint --top $(2) --rules chip --no-latches $(addprefix -G,$(3)) \
+           $(addprefix --blackbox ,$(MACRO_CELLS)) $(addprefix --ours ,$(MACRO_MODELS)) \
+           -f $(1)
+
+# ----------------------------------------------------------------------------
+# Simulators
+# ----------------------------------------------------------------------------
+# Templates for the test runner. {name} fields are filled in per test, and a
+# word {params}, {defines}, {plusargs} or {random_init} becomes a list.
+
+# Main simulator, assertions on; the build step only parses, to tell build errors from failures
+SIM_BUILD       := poppy sim --lint-only -f {files} --top {top} {params} {defines}
+SIM_RUN         := poppy sim --cache {build}/cache --stop-after-errors 20 -f {files} --top {top} --seed {seed} \
+                       {params} {defines} {random_init} {plusargs}
+SIM_PARAM       := -G{name}={value}
+SIM_DEFINE      := +define+{define}
+SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
+
+# Coverage simulator
+COVSIM_BUILD       := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+                          --x-assign unique --x-initial unique -j 1 \
+                          -f {files} --top-module {top} {params} {defines} -Mdir {build}/obj -o sim
+COVSIM_RUN         := {build}/obj/sim +verilator+seed+{seed} {random_init} {plusargs}
+COVSIM_PARAM       := -G{name}={value}
+COVSIM_DEFINE      := +define+{define}
+COVSIM_RANDOM_INIT := +verilator+rand+reset+2
+
+# ----------------------------------------------------------------------------
+# Test programs
+# ----------------------------------------------------------------------------
+
+RISCV_PREFIX  := riscv64-unknown-elf-
+PROGRAM_FLAGS := -march=rv32im_zicsr -mabi=ilp32 -O2 -nostdlib -nostartfiles -static
+
+# ----------------------------------------------------------------------------
+# Versions
+# ----------------------------------------------------------------------------
+
+TOOL_VERSIONS := \
+    "gatesyn --version" \
+    "laypnr -version" \
+    "poppy --version" \
+    "eqcheck --version" \
+    "verilator --version" \
+    "slang --version" \
+    "yosys -V" \
+    "sby --version" \
+    "rumur --version" \
+    "$(RISCV_PREFIX)gcc --version" \
+    "qemu-riscv32 --version"
