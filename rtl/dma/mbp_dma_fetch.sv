@@ -91,15 +91,15 @@ module mbp_dma_fetch
   assign word_place = beat_data_i[2*XLEN+:XLEN];
   assign word_flags = beat_data_i[3*XLEN+:XLEN];
 
-  assign end_row = DMA_ROWS_W'(word_place[DESC_W1_OFFSET_LSB+2+:OFFSET_W-2])
-      + word_place[DESC_W1_ROWS_LSB+:DMA_ROWS_W];
+  assign end_row = DMA_ROWS_W'(word_place[DESC_W2_OFFSET_LSB+2+:OFFSET_W-2])
+      + word_place[DESC_W2_ROWS_LSB+:DMA_ROWS_W];
 
   always_comb begin
     fetched.addr     = {pointer_q, 4'd0};
     fetched.sys_addr = word_addr;
-    fetched.offset   = word_place[DESC_W1_OFFSET_LSB+:OFFSET_W];
-    fetched.bank     = word_place[DESC_W1_BANK_LSB+:BANK_W];
-    fetched.rows     = word_place[DESC_W1_ROWS_LSB+:DMA_ROWS_W];
+    fetched.offset   = word_place[DESC_W2_OFFSET_LSB+:OFFSET_W];
+    fetched.bank     = word_place[DESC_W2_BANK_LSB+:BANK_W];
+    fetched.rows     = word_place[DESC_W2_ROWS_LSB+:DMA_ROWS_W];
     fetched.dir      = dma_dir_e'(word_flags[DESC_W3_DIR]);
     fetched.irq      = word_flags[DESC_W3_IRQ];
     fetched.last     = word_flags[DESC_W3_LAST];

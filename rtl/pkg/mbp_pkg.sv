@@ -212,9 +212,9 @@ package mbp_pkg;
 
   // Descriptor in system memory, one 16-byte beat
   localparam int unsigned DESC_BYTES = 16;
-  localparam int unsigned DESC_W1_OFFSET_LSB = 0;
-  localparam int unsigned DESC_W1_BANK_LSB = 12;
-  localparam int unsigned DESC_W1_ROWS_LSB = 16;
+  localparam int unsigned DESC_W2_OFFSET_LSB = 0;
+  localparam int unsigned DESC_W2_BANK_LSB = 12;
+  localparam int unsigned DESC_W2_ROWS_LSB = 16;
   localparam int unsigned DESC_W3_DIR = 0;
   localparam int unsigned DESC_W3_IRQ = 1;
   localparam int unsigned DESC_W3_LAST = 2;
