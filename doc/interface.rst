@@ -1516,6 +1516,51 @@ after a fault are sent with all strobes low. An abort stops issuing in the
 same way and ends with cause ABORT. The first cause is kept when several
 occur.
 
+Timing and status details
+-------------------------
+
+The details below fix the DMA's observable behaviour. Its progress depends
+on the system bus, so the reference model covers its memory effects and
+not its timing.
+
+* The limit of 8 outstanding bursts counts read bursts, descriptor fetches
+  included, and write bursts together. A burst counts from its address
+  handshake until its last R beat or its B response. Without backpressure
+  the DMA moves one row per cycle in both directions.
+* W beats are sent only after their AW handshake. ``rready`` and ``bready``
+  are high whenever the DMA is out of reset.
+* One descriptor fetch is outstanding at a time, and at most 2 fetched
+  descriptors wait ahead of the one being transferred.
+* A bad descriptor, or one whose fetch gets SLVERR or DECERR, stops the
+  list after every earlier descriptor has completed, and no descriptor
+  after it is fetched.
+* If the DMA does not own a descriptor's bank when its transfers would
+  start, the descriptor waits for the earlier ones to complete. If the bank
+  is still not owned then, the list stops with cause BANK and no request is
+  issued for it.
+* A descriptor is incomplete from its first burst until it completes. The
+  DMA presents no bank step after the cycle in which the owner in effect of
+  such a descriptor's bank stops being DMA, so at most 2 steps are refused.
+  ``DMA_ERR_DESC`` then holds the oldest incomplete descriptor on that bank.
+* A LOAD descriptor completes 2 cycles after its last write step is
+  presented, and a SAVE descriptor at the B response of its last burst. No
+  descriptor completes after a stop.
+* When several faults arrive in one cycle, the cause recorded is the first
+  of refused step, read data error, write response error, then ownership or
+  descriptor.
+* The cause and ``DMA_ERR_DESC`` are written in the cycle after a fault or
+  abort. ERROR, and DONE after a normal end, are set in the first cycle with
+  BUSY at 0. DMA_ERROR pulses in that first idle cycle. DMA_DONE pulses in
+  the cycle after the descriptor completes.
+* On an abort ``DMA_ERR_DESC`` holds the oldest descriptor not completed:
+  the one in flight, else the next to start, else the next to fetch. ABORT
+  is ignored while idle or while the DMA is already stopping, and a
+  ``DMA_CTRL`` write that sets both START and ABORT starts nothing.
+* A START in the first cycle with BUSY at 0 is taken. A ``DMA_HEAD`` write
+  while busy applies to the next START. ``DMA_CUR_DESC`` holds the
+  descriptor whose first burst was issued most recently, and START does not
+  clear it.
+
 Host interface
 ==============
 
