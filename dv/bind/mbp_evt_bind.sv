@@ -1,0 +1,17 @@
+// ============================================================================
+// mbp_evt_bind.sv  Binds the trigger unit checker
+// ============================================================================
+
+bind mbp_evt mbp_evt_chk u_evt_chk (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .core_rst_i(core_rst_i),
+    .start     (job.start),
+    .wfi_wait  (job.wfi_wait),
+    .fire      (u_trig.fire),
+    .started   (u_trig.started),
+    .armed     (u_trig.armed_q),
+    .irq_o     (irq_o),
+    .status    (status),
+    .en_host   (en_host)
+);
