@@ -1624,6 +1624,46 @@ controller next reaches WFI, the late bit is set and ``EVT_JOB_LATE`` holds
 the lateness. Two triggers that fire on one sample start in trigger-number
 order, the second one late.
 
+Trigger timing
+--------------
+
+The rules below fix the trigger unit's cycles. S is the cycle in which a
+sample enters its bank and m the cycle of a register write.
+
+* In a cycle in which a channel reports a stored sample, its next index
+  equals that sample's index and advances from the next cycle. A dropped
+  sample advances the next index without a stored report.
+* Index x is before index y when (y - x) mod 2^48 lies in 1 to 2^47. A
+  difference of exactly 2^47 therefore counts as before.
+* A write in cycle m to a trigger's index or configuration applies to
+  samples stored in cycle m and later. An arming write compares the index
+  with the channel's next index of cycle m. If it is before, the stale bit
+  and TRIG_STALE are set at the end of m+2 and the trigger stays disarmed.
+  An arming write in the cycle the target sample is stored fires on it, on
+  time. ARM and ``EVT_ARMED`` read the written value in m+1 and m+2 and the
+  armed state from m+3.
+* The fire for a sample stored in S is decided in S+2. The missed bit and
+  TRIG_MISS are set at the end of S+2, and ARM reads 0 from S+3. The start
+  pulse follows in S+6 when the controller waits.
+* A trigger does not fire while its previous start is still pending. It
+  stays armed and fires on a later sample, missed if that sample's index is
+  later than its own.
+* Pending starts go in fire order, and triggers that fire in one cycle go
+  in trigger-number order. Starts can follow on consecutive cycles while
+  the controller waits.
+* Every start writes ``EVT_JOB`` bits 3:0 and ``EVT_JOB_LATE`` (0 when on
+  time) at the end of its cycle. A late start also sets its late bit and
+  TRIG_LATE then. The entry address is captured when the trigger fires, so
+  a later write does not change or cancel a pending start. A core reset
+  clears pending starts and ``EVT_JOB_LATE``.
+* The interrupt guard is registered. In cycle c it uses the trigger
+  indices, channels, ``EVT_ARMED`` and ``EVT_GUARD`` of cycle c-2 and the
+  channels' next indices of cycle c-3. A trigger whose channel is not
+  running does not hold the interrupt.
+* A source event in cycle m shows in ``EVT_IRQ_STATUS`` from m+1 and on
+  ``irq_o`` from m+2. The controller's external interrupt follows the
+  status and ``EVT_IRQ_EN_CTL`` without a register.
+
 Ordering and collisions
 =======================
 
