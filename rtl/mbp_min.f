@@ -1,0 +1,54 @@
+// ============================================================================
+// mbp_min.f  File list of the build without the front end, code generator and butterfly
+// ============================================================================
+rtl/pkg/mbp_pkg.sv
+rtl/ctl/mbp_ctl_pkg.sv
+rtl/dma/mbp_dma_pkg.sv
+rtl/evt/mbp_evt_pkg.sv
+rtl/vseq/mbp_vseq_pkg.sv
+rtl/xbar/mbp_xbar_pkg.sv
+rtl/if/mbp_bank_if.sv
+rtl/if/mbp_code_if.sv
+rtl/if/mbp_evt_if.sv
+rtl/if/mbp_irq_if.sv
+rtl/if/mbp_job_if.sv
+rtl/if/mbp_lane_if.sv
+rtl/if/mbp_own_if.sv
+rtl/if/mbp_regbus_if.sv
+rtl/if/mbp_vq_if.sv
+rtl/common/mbp_ram_sp.sv
+rtl/ctl/mbp_ctl.sv
+rtl/ctl/mbp_ctl_alu.sv
+rtl/ctl/mbp_ctl_csr.sv
+rtl/ctl/mbp_ctl_decode.sv
+rtl/ctl/mbp_ctl_div.sv
+rtl/ctl/mbp_ctl_fetch.sv
+rtl/ctl/mbp_ctl_lsu.sv
+rtl/ctl/mbp_ctl_mul.sv
+rtl/ctl/mbp_ctl_regfile.sv
+rtl/ctl/mbp_ctl_tcm.sv
+rtl/vseq/mbp_vseq.sv
+rtl/vlsu/mbp_vlsu.sv
+rtl/calu/mbp_alu_cluster.sv
+rtl/calu/mbp_calu.sv
+rtl/mem/mbp_mem.sv
+rtl/mem/mbp_mem_agen.sv
+rtl/mem/mbp_mem_bank.sv
+rtl/xbar/mbp_xbar.sv
+rtl/xbar/mbp_xbar_regs.sv
+rtl/dma/mbp_dma.sv
+rtl/dma/mbp_dma_bank.sv
+rtl/dma/mbp_dma_fetch.sv
+rtl/dma/mbp_dma_fifo.sv
+rtl/dma/mbp_dma_host.sv
+rtl/dma/mbp_dma_mbx.sv
+rtl/dma/mbp_dma_plan.sv
+rtl/dma/mbp_dma_rd.sv
+rtl/dma/mbp_dma_regs.sv
+rtl/dma/mbp_dma_wr.sv
+rtl/evt/mbp_evt.sv
+rtl/evt/mbp_evt_irq.sv
+rtl/evt/mbp_evt_trig.sv
+rtl/top/mbp_glb.sv
+rtl/top/mbp_regdec.sv
+rtl/top/mbp_top.sv
