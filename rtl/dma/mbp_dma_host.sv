@@ -95,10 +95,21 @@ module mbp_dma_host
   region_e               region;
   logic    [        1:0] check_resp;
 
+  // Nothing is accepted while the slave is in reset
+  logic                  alive_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+    end else begin
+      alive_q <= 1'b1;
+    end
+  end
+
   // AXI4-Lite channels
-  assign s_axil_awready_o = !aw_held_q && !b_valid_q;
-  assign s_axil_wready_o = !w_held_q && !b_valid_q;
-  assign s_axil_arready_o = !ar_held_q && !r_valid_q;
+  assign s_axil_awready_o = alive_q && !aw_held_q && !b_valid_q;
+  assign s_axil_wready_o = alive_q && !w_held_q && !b_valid_q;
+  assign s_axil_arready_o = alive_q && !ar_held_q && !r_valid_q;
   assign s_axil_bvalid_o = b_valid_q;
   assign s_axil_bresp_o = b_resp_q;
   assign s_axil_rvalid_o = r_valid_q;
