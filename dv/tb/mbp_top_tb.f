@@ -1,0 +1,24 @@
+// ============================================================================
+// mbp_top_tb.f  File list of the top-level testbench with its checkers
+// ============================================================================
+--timescale 1ns/1ps
+-f rtl/mbp.f
+dv/macro/fakeram7_256x32.sv
+dv/macro/fakeram7_2048x39.sv
+dv/macro/fakeram_512x8.sv
+dv/bind/mbp_ctl_chk.sv
+dv/bind/mbp_ctl_trace.sv
+dv/bind/mbp_ctl_bind.sv
+dv/bind/mbp_vseq_chk.sv
+dv/bind/mbp_vseq_retire.sv
+dv/bind/mbp_vlsu_chk.sv
+dv/bind/mbp_calu_chk.sv
+dv/bind/mbp_alu_bind.sv
+dv/bind/mbp_xbar_chk.sv
+dv/bind/mbp_mem_chk.sv
+dv/bind/mbp_xbar_bind.sv
+dv/bind/mbp_dma_chk.sv
+dv/bind/mbp_dma_bind.sv
+dv/bind/mbp_evt_chk.sv
+dv/bind/mbp_evt_bind.sv
+-f dv/tb/mbp_tb.f
