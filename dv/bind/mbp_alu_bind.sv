@@ -1,0 +1,69 @@
+// ============================================================================
+// mbp_alu_bind.sv  Checkers and retire log of the ALU cluster
+// ============================================================================
+
+bind mbp_vseq mbp_vseq_chk u_vseq_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .level_i        (level_q),
+    .push_i         (vq.push),
+    .push_ok_i      (push_ok),
+    .pop_i          (pop),
+    .started_i      (vq.started),
+    .faulted_i      (faulted_q),
+    .fault_now_i    (fault_now),
+    .clear_i        (clear_write),
+    .decide_i       (decide),
+    .op_start_i     (op_start),
+    .sched_active_i (sched_active_q),
+    .log_k_i        (log_k_cur),
+    .retire_store_i (retire_store),
+    .retire_update_i(retire_update)
+);
+
+bind mbp_vseq mbp_vseq_retire #(
+    .IS_MAC(IS_MAC)
+) u_vseq_retire (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .retire_store_i    (retire_store),
+    .retire_store_pc_i (retire_store_pc),
+    .retire_update_i   (retire_update),
+    .retire_update_pc_i(retire_update_pc)
+);
+
+bind mbp_vlsu mbp_vlsu_chk u_vlsu_chk (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (flush_i),
+    .step_valid_i(step_i.valid),
+    .a_req_i     (port_a.req),
+    .a_open_i    (port_a.open),
+    .a_desc_i    (port_a.desc),
+    .a_count_i   (port_a.count),
+    .a_refused_i (port_a.refused),
+    .a_rvalid_i  (port_a.rvalid),
+    .b_req_i     (port_b.req),
+    .b_open_i    (port_b.open),
+    .b_desc_i    (port_b.desc),
+    .b_count_i   (port_b.count),
+    .s_req_i     (port_s.req),
+    .s_open_i    (port_s.open),
+    .s_desc_i    (port_s.desc),
+    .s_count_i   (port_s.count),
+    .capture_i   (capture)
+);
+
+bind mbp_calu mbp_calu_chk u_calu_chk (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .element_valid_i(element_store.valid),
+    .dump_valid_i   (dump_store.valid),
+    .dump_count_i   (dump_store.count),
+    .dump_log_c_i   (round_step_q.log_c),
+    .dump_write_i   (dump_q),
+    .drain_i        (drain_q),
+    .drain_left_i   (drain_left_q),
+    .acc_ovf_i      (acc_ovf_o),
+    .acc_ovf_clear_i(acc_ovf_clear_i)
+);

@@ -1,0 +1,89 @@
+// ============================================================================
+// mbp_vlsu_chk.sv  Port step and read data assertions
+// ============================================================================
+
+module mbp_vlsu_chk
+  import mbp_pkg::*;
+(
+    input logic               clk_i,
+    input logic               rst_ni,
+    input logic               flush_i,
+    input logic               step_valid_i,
+    input logic               a_req_i,
+    input logic               a_open_i,
+    input stream_desc_t       a_desc_i,
+    input logic         [2:0] a_count_i,
+    input logic               a_refused_i,
+    input logic               a_rvalid_i,
+    input logic               b_req_i,
+    input logic               b_open_i,
+    input stream_desc_t       b_desc_i,
+    input logic         [2:0] b_count_i,
+    input logic               s_req_i,
+    input logic               s_open_i,
+    input stream_desc_t       s_desc_i,
+    input logic         [2:0] s_count_i,
+    input logic               capture_i
+);
+
+  // ==========================================================================
+  // Step timing
+  // ==========================================================================
+  read_after_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) step_valid_i && !flush_i |=> a_req_i)
+  else $error("vlsu: decided step not presented in the next cycle");
+
+  read_only_after_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) a_req_i |-> $past(step_valid_i))
+  else $error("vlsu: A step presented without a decision");
+
+  data_returns :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      a_req_i && !flush_i ##1 !flush_i ##1 !a_refused_i && !flush_i ##1 !flush_i
+      |-> a_rvalid_i && capture_i)
+  else $error("vlsu: read data of a step not taken three cycles after it");
+
+  // ==========================================================================
+  // Elements of one step in distinct sub-blocks
+  // ==========================================================================
+  function automatic int unsigned allowed(input stream_desc_t desc);
+    if (desc.mode == AMODE_BITREV) return 1;
+    if (desc.stride[0]) return 4;
+    if (desc.stride[1]) return 2;
+    return 1;
+  endfunction
+
+  stream_desc_t a_open_desc;
+  stream_desc_t b_open_desc;
+  stream_desc_t s_open_desc;
+
+  always_ff @(posedge clk_i) begin
+    if (a_req_i && a_open_i) a_open_desc <= a_desc_i;
+    if (b_req_i && b_open_i) b_open_desc <= b_desc_i;
+    if (s_req_i && s_open_i) s_open_desc <= s_desc_i;
+  end
+
+  a_subblocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) a_req_i |-> 32'(a_count_i) <= allowed(
+      a_open_i ? a_desc_i : a_open_desc
+  ))
+  else $error("vlsu: A step of %0d elements beyond its stride rate", a_count_i);
+
+  b_subblocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_req_i |-> 32'(b_count_i) <= allowed(
+      b_open_i ? b_desc_i : b_open_desc
+  ))
+  else $error("vlsu: B step of %0d elements beyond its stride rate", b_count_i);
+
+  s_subblocks :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s_req_i |-> 32'(s_count_i) <= allowed(
+      s_open_i ? s_desc_i : s_open_desc
+  ))
+  else $error("vlsu: S step of %0d results beyond what the S port takes", s_count_i);
+
+  count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (a_req_i |-> a_count_i inside {[1 : 4]}) and (s_req_i |-> s_count_i inside {[1 : 4]}))
+  else $error("vlsu: step count out of range");
+
+endmodule

@@ -1,0 +1,17 @@
+rtl/pkg/mbp_pkg.sv
+rtl/vseq/mbp_vseq_pkg.sv
+rtl/if/mbp_vq_if.sv
+rtl/if/mbp_bank_if.sv
+rtl/if/mbp_code_if.sv
+rtl/if/mbp_regbus_if.sv
+rtl/vseq/mbp_vseq.sv
+rtl/vlsu/mbp_vlsu.sv
+rtl/calu/mbp_calu.sv
+rtl/calu/mbp_alu_cluster.sv
+dv/bind/mbp_vseq_chk.sv
+dv/bind/mbp_vlsu_chk.sv
+dv/bind/mbp_calu_chk.sv
+dv/bind/mbp_vseq_retire.sv
+dv/bind/mbp_alu_bind.sv
+dv/unit/calu/mbp_tb_bank_model.sv
+dv/unit/vseq/mbp_alu_cluster_tb.sv
