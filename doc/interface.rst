@@ -1402,14 +1402,48 @@ the FIFO in its retire cycle.
 Faults
 ------
 
-A refused step is reported at its port in cycle p+2. The cluster then
-faults. It presents no step from cycle p+3 on, discards the read data still
-returning, empties its queue at the end of cycle p+2, records the PC of the
-operation that made the step and the cause REFUSED, and sets ALU_FAULT or
-MAC_FAULT. ``VSEQ_STATUS.FAULT`` reads 1 from cycle p+3, and the controller
-sees the fault from the same cycle. A configuration error faults the
-cluster in the same way at the operation's start cycle s, with ``FAULT``
-visible from s+1. A faulted operation does not retire.
+A refused step is reported at its port in cycle p+2, and the cluster
+faults in that cycle F. A configuration error faults the cluster in the
+operation's start cycle, which is then F. A fault works as follows:
+
+* steps presented up to F complete, and nothing is presented from F+1;
+* read data that reached the port by F still makes its accumulator
+  updates, up to F+2, and sets the overflow flags, but its results are not
+  stored;
+* operations whose retire cycle is at or before F+1 retire, even one that
+  made the refused step. No operation or configuration write starts in F;
+* the queue is emptied at the end of F. A push in F is not taken, the
+  cluster reports it as dropped in F+1, and the controller turns the pushed
+  instruction, then in its memory stage, into an illegal-instruction trap;
+* ``VSEQ_FAULT_PC`` holds the PC of the operation that made the refused
+  step. When an S step and an A or B step are refused in one cycle, it holds
+  the PC of the S step's operation, the older one. The cause is REFUSED or
+  CONFIG;
+* ``VSEQ_STATUS.FAULT`` and the controller's faulted check see the fault
+  from F+1, and ALU_FAULT or MAC_FAULT is raised in F+1.
+
+``VSEQ_CTRL.CLEAR`` clears the fault. ``VSEQ_STATUS.BUSY`` means an
+operation is queued, or started and not yet retired.
+
+Step details
+------------
+
+Element i of a step travels in ``wdata[i]`` and ``rdata[i]`` and is
+processed by lane i, or lane 4+i for B in TWO mode. The last step carries
+L - (G-1)e elements, and lanes above its count are masked and hold their
+inputs. Because e divides P, a partial last step never completes a dump
+period, so its elements stay in the accumulators. A dump of R results is
+presented as R/c S steps of c results in consecutive cycles, in result
+order. The S stream is opened by the operation's first S step and
+continues across its dumps. When P > 0 the operation uses its S stream for
+the start rule and the bank checks even when L < P.
+
+ADD and SUB compute i^r x B exactly and saturate only the sum. THR compares
+abs(I) + abs(Q) exactly with T. CLR clears every accumulator in cycle s+6
+and has no effect on operations other than CORR. A dump period above 4096,
+or P = 0 with BCAST, is a configuration error. Context chips are taken in
+the step's presentation cycle, chip i for element i and chip 0 in BCAST.
+Two retires in one cycle are reported store side first.
 
 Sample memory and crossbar
 ==========================
