@@ -202,6 +202,7 @@ module mbp_top
   assign mac_vq.full    = 1'b0;
   assign mac_vq.faulted = 1'b0;
   assign mac_vq.started = 1'b0;
+  assign mac_vq.dropped = 1'b0;
 
   mbp_ctl u_ctl (
       .clk_i           (clk_i),

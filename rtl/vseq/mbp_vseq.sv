@@ -219,9 +219,11 @@ module mbp_vseq
     if (!rst_ni) begin
       vq.full    <= 1'b0;
       vq.started <= 1'b0;
+      vq.dropped <= 1'b0;
     end else begin
       vq.full    <= !fault_now && (level_after_pop + QCNT_W'(push_ok) == QCNT_W'(VQ_DEPTH));
       vq.started <= pop;
+      vq.dropped <= vq.push && !push_ok;
     end
   end
 

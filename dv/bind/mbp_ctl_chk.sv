@@ -1,0 +1,157 @@
+// ============================================================================
+// mbp_ctl_chk.sv  Controller pipeline and handshake assertions
+// ============================================================================
+
+module mbp_ctl_chk
+  import mbp_pkg::*;
+  import mbp_ctl_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic core_in_reset_i,
+
+    // Vector queues
+    input logic alu_push_i,
+    input logic alu_full_i,
+    input logic alu_faulted_i,
+    input logic mac_push_i,
+    input logic mac_full_i,
+    input logic mac_faulted_i,
+
+    // Pipeline
+    input logic            redirect_i,
+    input logic [XLEN-1:0] redirect_pc_i,
+    input logic            if_valid_i,
+    input logic [XLEN-1:0] if_pc_i,
+    input logic            ex_valid_i,
+    input logic [XLEN-1:0] ex_pc_i,
+    input logic            ex_redirect_i,
+    input logic            mem_valid_i,
+    input logic            mem_exception_i,
+    input logic            mem_trap_i,
+    input logic            wb_valid_i,
+    input logic [XLEN-1:0] wb_pc_i,
+    input logic            itcm_req_i,
+
+    // Divider
+    input logic div_start_i,
+    input logic div_busy_i,
+    input logic div_last_i,
+
+    // Register bus
+    input logic              regbus_req_i,
+    input logic [REG_AW-1:0] regbus_addr_i,
+
+    // Jobs
+    input logic job_start_i,
+    input logic job_take_i,
+    input logic wfi_wait_i,
+    input logic irq_wake_i,
+
+    // Host TCM port
+    input logic        host_tcm_req_i,
+    input logic        host_tcm_we_i,
+    input logic [16:0] host_tcm_addr_i,
+    input logic [ 3:0] host_tcm_wstrb_i
+);
+
+  // ==========================================================================
+  // Vector issue
+  // ==========================================================================
+  a_alu_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alu_push_i |-> !alu_full_i && !alu_faulted_i);
+
+  a_mac_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mac_push_i |-> !mac_full_i && !mac_faulted_i);
+
+  a_one_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(alu_push_i && mac_push_i));
+
+  a_no_push_on_trap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_trap_i |-> !alu_push_i && !mac_push_i);
+
+  a_no_push_after_trap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_trap_i |=> !alu_push_i && !mac_push_i);
+
+  // ==========================================================================
+  // Pipeline
+  // ==========================================================================
+  a_if_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) if_valid_i |-> if_pc_i[1:0] == 2'b00);
+
+  a_ex_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i |-> ex_pc_i[1:0] == 2'b00);
+
+  a_wb_aligned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid_i |-> wb_pc_i[1:0] == 2'b00);
+
+  // At most one retire a cycle, each from an instruction that left MEM without a trap
+  a_retire_from_mem :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) wb_valid_i |-> $past(
+      mem_valid_i && !mem_trap_i
+  ));
+
+  // A trapping instruction never reaches WB
+  a_trap_not_retired :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_trap_i |=> !wb_valid_i);
+
+  // Handler, branch target and job entry reach EX exactly three cycles after the redirect
+  a_redirect_to_ex :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (redirect_i && (mem_trap_i || ex_redirect_i || job_take_i)) |->
+      ##3 (ex_valid_i && ex_pc_i == $past(
+      redirect_pc_i, 3
+  )));
+
+  a_trap_flushes_ex :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) mem_trap_i |=> !mem_valid_i || mem_exception_i);
+
+  // ==========================================================================
+  // Divider
+  // ==========================================================================
+  a_div_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      div_start_i |=> div_busy_i [* (DIV_CYCLES - 1)] ##1 !div_busy_i);
+
+  a_div_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) div_start_i |-> ##(DIV_CYCLES - 1) div_last_i);
+
+  a_div_ex_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) div_busy_i |-> ex_valid_i && !mem_valid_i);
+
+  // ==========================================================================
+  // Register bus
+  // ==========================================================================
+  a_regbus_in_mem :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) regbus_req_i |-> mem_valid_i && !mem_exception_i);
+
+  a_regbus_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) regbus_req_i |-> regbus_addr_i[1:0] == 2'b00);
+
+  // ==========================================================================
+  // Wait and jobs
+  // ==========================================================================
+  a_start_while_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_start_i |-> wfi_wait_i);
+
+  a_no_fetch_while_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wfi_wait_i && !job_take_i && !irq_wake_i && !redirect_i |-> !itcm_req_i);
+
+  a_wake_is_trap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) irq_wake_i |=> mem_trap_i);
+
+  // ==========================================================================
+  // Host port
+  // ==========================================================================
+
+  // A partial ITCM write is a read and a merged write, so nothing may follow it at once
+  a_host_merge_gap :
+  assert property (@(posedge clk_i)
+      (core_in_reset_i && host_tcm_req_i && host_tcm_we_i && !host_tcm_addr_i[16] &&
+       host_tcm_wstrb_i != 4'hF) |=> !host_tcm_req_i);
+
+  a_host_only_in_reset :
+  assert property (@(posedge clk_i) core_in_reset_i |-> !rst_ni);
+
+endmodule
