@@ -1,0 +1,144 @@
+================================
+Marbach-BBP Microarchitecture
+================================
+
+.. sectnum::
+
+Overview
+========
+
+Marbach-BBP runs on one clock of 368.64 MHz, six cycles per antenna sample
+at 61.44 Msps. A five-stage RV32IM controller issues one instruction per
+cycle. Vector instructions leave its execute stage into one of two cluster
+queues and run over whole vectors with the sample banks as operand buffers,
+while scalar code continues in their shadow. Nothing on the path of a vector
+instruction waits on a dynamic event. The crossbar refuses an access that
+breaks ownership instead of arbitrating it, the sequencers never stall on
+memory, and the controller waits only for a slot in a full queue. The
+retire cycle of every vector instruction therefore follows from the program
+and the antenna arrival cycles, which is what lets a Python model predict it.
+
+The units and their instances are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 74
+
+   * - Unit
+     - Count
+     - Contents
+   * - mbp_ctl
+     - 1
+     - Controller, 64 KiB ITCM, 8 KiB DTCM, vector issue, hardware loops, job wait
+   * - mbp_vseq
+     - 2
+     - Cluster queue, configuration, start rule, element rate, step issue, dumps, retire, faults
+   * - mbp_vlsu
+     - 2
+     - Load paths (bank-parallel, broadcast delay line) and the store path
+   * - mbp_calu
+     - 1
+     - 8 lanes of short complex multipliers and 8 accumulators per lane, dump datapath
+   * - mbp_cmac
+     - 1
+     - 4 full complex MAC lanes, butterflies, magnitude, running maximum
+   * - mbp_mem
+     - 1
+     - 8 banks of four 1024 x 32 sub-blocks, one address generator per bank
+   * - mbp_xbar
+     - 1
+     - Ownership table and the registered port-to-bank paths
+   * - mbp_dfe
+     - 1
+     - Two antenna channels with FIR, decimation, counter and buffer writer
+   * - mbp_cgen
+     - 1
+     - Eight Gold and OVSF code contexts
+   * - mbp_evt
+     - 1
+     - Sixteen triggers and the interrupt controller
+   * - mbp_dma
+     - 1
+     - AXI4 descriptor DMA, the AXI4-Lite host slave and the mailbox
+
+The top level ``mbp_top`` has flat ports. It holds the register bus decoder,
+the global page with the core reset, and the wiring of the units, which
+connect through SystemVerilog interfaces with modports.
+
+Register bus
+============
+
+One register bus reaches every unit's page. Its masters are the controller's
+memory stage and the host slave. The controller always wins. The decoder
+gives each page a request in the cycle it is made, and the page answers an
+error in the same cycle and read data in the next one. The error path is
+combinational on purpose, because a rejected ownership command must become
+a precise store fault before the instruction behind the store can push a
+vector instruction. Pages of the core reset scope refuse the host while the
+core is in reset. A page whose unit is absent reads as zero.
+
+Controller
+==========
+
+The controller has the classic five stages. The ITCM address for the next
+fetch is formed in the cycle before fetch from the next-PC logic, which
+also holds the two hardware-loop end comparators, so a loop redirect costs
+nothing. Branches resolve in execute. The 32 x 32 multiplier forms partial
+products in execute and sums them in the memory stage. The divider is a
+radix-2 unit that runs a fixed 34 cycles in execute. Traps are taken in the
+memory stage, which is also where the register bus answers, so every
+exception, including a rejected ownership command, is precise.
+
+Vector instructions are checked in execute and pushed into the cluster
+queue at its end. The queue's full and faulted levels are registered in the
+sequencer, so the check is a short path. The ITCM is 16384 words built from
+eight 2048 x 39 macros. The DTCM is four byte lanes of 2048 x 8, each of
+four 512 x 8 macros, because the macros have no write mask.
+
+Vector clusters
+===============
+
+A sequencer holds a four-entry queue of operations and configuration writes.
+Configuration writes update a shadow set when they reach the head, and an
+operation latches the shadow at its start. The start rule compares the new
+operation's banks and first store cycle with per-bank and S-port countdown
+registers that earlier operations set when they scheduled their last
+accesses, so the rule needs no search. The element rate is chosen at start
+from the descriptors' strides and the dump geometry with shifts and
+compares. Steps then leave at a fixed interval, and every later event of
+the operation, from the bank access to the accumulator update, the dump and
+the retire, sits at a fixed offset from its step.
+
+The load path registers the three port returns, distributes them over the
+lanes and masks unused lanes, whose input registers hold. In broadcast mode
+an 8-sample delay line shifts one sample per step. The ALU datapath
+multiplies by i^r or zero per accumulator, which is a swap and two saturating
+negations, then accumulates with 32-bit saturation. Dumps pass through a lane
+adder, a rounding shifter and a saturator into a small store buffer, which
+drains into the S port at the stream's own rate.
+
+Sample memory and crossbar
+==========================
+
+Each bank is four sub-blocks of 1024 x 32, and each sub-block is four
+256 x 32 macros behind the RAM wrapper, so a step of up to four elements
+with distinct residues modulo 4 reads or writes in one cycle. The address
+generator keeps the running offset and its stride multiples in registers and
+wraps circular streams with one compare and subtract per element.
+
+The crossbar registers the port requests, checks ownership in the bank
+cycle, drives the sub-blocks, and registers the return data through a
+multiplexer whose select is the requesting port captured at acceptance.
+That tag is what lets a hand-over take two cycles while the old owner's data
+drains. The ownership table applies an accepted command two cycles after it
+is made, through a pending-change register per bank.
+
+DMA and host slave
+==================
+
+The DMA keeps up to eight bursts in flight with a descriptor prefetch, moves
+one bank row per beat through the DMA port, and watches the ownership of its
+current bank so that a bank taken back mid-list faults at once. The host
+slave serves one read and one write at a time, reaches the TCMs while the
+core is in reset and the registers through the register bus, and holds the
+mailbox page.
