@@ -1019,6 +1019,57 @@ to the instruction after the WFI, and its handler's first instruction is
 in execute 4 cycles after the cycle in which it became pending, enabled and
 allowed.
 
+Controller details
+------------------
+
+The rules below complete the controller's timing and behaviour.
+
+* Address 0 is presented to the ITCM in cycle 0, the first cycle after the
+  core reset ends. That instruction is in execute in cycle 3 and in
+  writeback in cycle 5. A job start presents the entry address in the cycle
+  of the start pulse, so the entry instruction is in execute 3 cycles later.
+* Only registers that an instruction reads count as uses for the load-use
+  and multiply-use penalty. Store data and branch operands are uses. A
+  destination of x0 creates no hazard, and an instruction that decodes as
+  illegal never waits.
+* A read of ``mcycle`` in execute in cycle t returns t. A write of X in
+  cycle t makes a read in cycle t+k return X+k-1, and ``mcycleh`` works the
+  same on bits 63:32. An instruction retires when it leaves the memory stage
+  without a trap, and WFI retires. A write of X to ``minstret`` makes the
+  next instruction read X.
+* An interrupt is taken in preference to an exception detected in execute
+  on the same instruction, with ``mepc`` set to its PC. An interrupt that is
+  due while a WFI is in execute is taken on the WFI, with ``mepc`` set to
+  the WFI. A job still runs in its WFI's execute cycle w, so a held external
+  interrupt is taken from w+1, with ``mepc`` set to the instruction after
+  the WFI. While ``mstatus.MIE`` is 0 an interrupt does not end the wait.
+* ``in_job`` rises in the cycle after the start pulse and falls in the cycle
+  after the WFI's execute cycle. The controller waits from the cycle after
+  the WFI's execute cycle through the cycle of the start pulse or of the
+  waking interrupt. Entry bits 1:0 are ignored.
+* In the register region a misaligned access takes the misaligned cause.
+  An aligned byte or halfword access is an access fault decided in execute,
+  and it never reaches the bus. Every data address at or above 0x4_0000 is
+  an access fault.
+* A trap in the memory stage on the instruction at ``lplend`` (a refused
+  register access or a dropped push) gives back the loop count it took in
+  execute. MRET at ``lplend`` counts as a jump and keeps the count.
+  ``lplstart`` and ``lplend`` hold bits 15:2, and the other bits read 0.
+  ``lplcount`` holds all 32 bits.
+* FENCE is a no-op. FENCE.I and the other MISC-MEM encodings are illegal,
+  and so is a write to ``misa``.
+* ``mtval`` is the PC for a fetch access fault and the target for a
+  misaligned jump or branch, which writes no link register.
+* The controller pushes in any execute cycle in which the queue is neither
+  full nor faulted. The queue entry holds ``len`` = rs1 bits 12:0, ``data``
+  = rs1, ``operand`` = rs2 and ``mods`` = the rd field.
+* A pushed instruction that the cluster reports as dropped (see `Faults`_)
+  traps as illegal in its memory stage, with ``mtval`` holding the
+  instruction.
+* The host TCM port returns read data in the next cycle. A host ITCM write
+  with a strobe other than 1111 is a read and a merged write in the next
+  cycle, and the host slave presents no request in that cycle.
+
 Vector instructions
 ===================
 
@@ -1115,8 +1166,8 @@ the first update. The load modes are given in `Load modes`_.
 MAC operations
 --------------
 
-The MAC operations are listed below. The product shift sh is operand bits
-2:0 and must be 0 to 4. The modifier field holds CONJ in bit 0, which
+The MAC operations are listed below. The product shift sh of CMAC and MAG2
+is operand bits 2:0 and must be 0 to 4. The modifier field holds CONJ in bit 0, which
 conjugates B, and CLR in bit 1. Bits 4:2 must be 0.
 
 .. list-table::
@@ -1194,7 +1245,8 @@ following is an illegal-instruction trap:
 * an ALU load mode not listed for the operation, a code source other than
   INSTR for an operation other than CORR and DESCR, or a code source other
   than INSTR in a build without the code generator;
-* a MAC product shift above 4, or nonzero modifier bits 4:2;
+* a MAC product shift above 4 for CMAC and MAG2, or nonzero MAC modifier
+  bits 4:2;
 * a cluster that is absent from the build, or whose ``VSEQ_STATUS.FAULT``
   is set.
 
