@@ -1,0 +1,241 @@
+// ============================================================================
+// mbp_xbar.sv  Bank ownership table and port data paths
+// ============================================================================
+
+module mbp_xbar
+  import mbp_pkg::*;
+  import mbp_xbar_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 core_rst_i,
+          mbp_regbus_if.slave   regbus,
+          mbp_own_if.xbar       own,
+          mbp_bank_if.bank_side ports     [NUM_PORTS],
+          mbp_bank_if.port      banks     [NUM_BANKS]
+);
+
+  typedef logic [SUBBLOCKS-1:0][SAMPLE_W-1:0] row_t;
+
+  // ==========================================================================
+  // Port input registers
+  // ==========================================================================
+  logic         [NUM_PORTS-1:0]             in_req_q;
+  logic         [NUM_PORTS-1:0]             in_open_q;
+  logic         [NUM_PORTS-1:0]             in_write_q;
+  logic         [NUM_PORTS-1:0][BANK_W-1:0] in_bank_q;
+  stream_desc_t [NUM_PORTS-1:0]             in_desc_q;
+  logic         [NUM_PORTS-1:0][       2:0] in_count_q;
+  row_t         [NUM_PORTS-1:0]             in_wdata_q;
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        in_req_q[i] <= 1'b0;
+      end else begin
+        in_req_q[i] <= ports[i].req;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (ports[i].req) begin
+        in_open_q[i]  <= ports[i].open;
+        in_write_q[i] <= ports[i].write;
+        in_bank_q[i]  <= ports[i].bank;
+        in_desc_q[i]  <= ports[i].desc;
+        in_count_q[i] <= ports[i].count;
+        in_wdata_q[i] <= ports[i].wdata;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Ownership table and register page
+  // ==========================================================================
+  owner_e [NUM_BANKS-1:0]      owner;
+  logic   [NUM_BANKS-1:0]      bank_req;
+  logic   [NUM_BANKS-1:0]      bank_write;
+  logic   [NUM_BANKS-1:0][2:0] bank_count;
+
+  mbp_xbar_regs u_regs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .core_rst_i  (core_rst_i),
+      .regbus      (regbus),
+      .step_valid_i(bank_req),
+      .step_write_i(bank_write),
+      .step_count_i(bank_count),
+      .owner_o     (owner),
+      .pending_o   (own.pending)
+  );
+
+  assign own.owner = owner;
+
+  // ==========================================================================
+  // Bank entry and ownership check
+  // ==========================================================================
+
+  // A step enters its bank one cycle after it is presented. Steps of a
+  // cluster in core reset and steps under hard reset are dropped unseen.
+  logic [NUM_PORTS-1:0]                live;
+  logic [NUM_PORTS-1:0]                owner_ok;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] match;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] grant;
+  logic [NUM_PORTS-1:0]                accept;
+  logic [NUM_PORTS-1:0]                refuse;
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_live
+    assign live[i] = rst_ni && in_req_q[i] && !(core_rst_i && core_owner(PORT_OWNER[i]));
+    assign owner_ok[i] = owner[in_bank_q[i]] == PORT_OWNER[i];
+  end
+
+  // The lowest-numbered port takes a bank that several ports enter at once
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic taken;
+      taken = 1'b0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        match[b][i] = live[i] && (in_bank_q[i] == BANK_W'(b));
+        grant[b][i] = match[b][i] && !taken;
+        taken       = taken || match[b][i];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      accept[i] = live[i] && grant[in_bank_q[i]][i] && owner_ok[i];
+      refuse[i] = live[i] && !accept[i];
+    end
+  end
+
+  // ==========================================================================
+  // Bank requests
+  // ==========================================================================
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic         open;
+    stream_desc_t desc;
+    row_t         wdata;
+
+    always_comb begin
+      bank_req[b]   = 1'b0;
+      bank_write[b] = 1'b0;
+      bank_count[b] = '0;
+      open          = 1'b0;
+      desc          = '0;
+      wdata         = '0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        bank_req[b]   = bank_req[b] | (grant[b][i] & owner_ok[i]);
+        bank_write[b] = bank_write[b] | (grant[b][i] & in_write_q[i]);
+        bank_count[b] = bank_count[b] | ({3{grant[b][i]}} & in_count_q[i]);
+        open          = open | (grant[b][i] & in_open_q[i]);
+        desc          = desc | ({$bits(stream_desc_t) {grant[b][i]}} & in_desc_q[i]);
+        wdata         = wdata | ({$bits(row_t) {grant[b][i]}} & in_wdata_q[i]);
+      end
+    end
+
+    assign banks[b].req   = bank_req[b];
+    assign banks[b].open  = open;
+    assign banks[b].write = bank_write[b];
+    assign banks[b].bank  = BANK_W'(b);
+    assign banks[b].desc  = desc;
+    assign banks[b].count = bank_count[b];
+    assign banks[b].wdata = wdata;
+  end
+
+  // ==========================================================================
+  // Return tags
+  // ==========================================================================
+
+  // Each read is tagged with its port at acceptance, so data of steps taken
+  // before a hand-over still reaches the old owner.
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] tag_q;
+  logic [NUM_BANKS-1:0]                bank_rvalid;
+  logic [NUM_BANKS-1:0][          2:0] bank_rcount;
+  row_t [NUM_BANKS-1:0]                bank_rdata;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_tag
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        tag_q[b] <= '0;
+      end else begin
+        tag_q[b] <= (bank_req[b] && !bank_write[b]) ? grant[b] : '0;
+      end
+    end
+
+    assign bank_rvalid[b] = banks[b].rvalid;
+    assign bank_rcount[b] = banks[b].rcount;
+    assign bank_rdata[b]  = banks[b].rdata;
+  end
+
+  // ==========================================================================
+  // Port output registers
+  // ==========================================================================
+  logic [NUM_PORTS-1:0]      out_rvalid_q;
+  logic [NUM_PORTS-1:0][2:0] out_rcount_q;
+  row_t [NUM_PORTS-1:0]      out_rdata_q;
+  logic [NUM_PORTS-1:0]      out_refused_q;
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_out
+    logic       rvalid;
+    logic [2:0] rcount;
+    row_t       rdata;
+
+    always_comb begin
+      rvalid = 1'b0;
+      rcount = '0;
+      rdata  = '0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        logic hit;
+        hit    = bank_rvalid[b] && tag_q[b][i];
+        rvalid = rvalid | hit;
+        rcount = rcount | ({3{hit}} & bank_rcount[b]);
+        rdata  = rdata | ({$bits(row_t){hit}} & bank_rdata[b]);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        out_rvalid_q[i]  <= 1'b0;
+        out_rcount_q[i]  <= '0;
+        out_refused_q[i] <= 1'b0;
+      end else begin
+        out_rvalid_q[i]  <= rvalid;
+        out_rcount_q[i]  <= rcount;
+        out_refused_q[i] <= refuse[i];
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (rvalid) begin
+        out_rdata_q[i] <= rdata;
+      end
+    end
+
+    assign ports[i].rvalid  = out_rvalid_q[i];
+    assign ports[i].rcount  = out_rcount_q[i];
+    assign ports[i].rdata   = out_rdata_q[i];
+    assign ports[i].refused = out_refused_q[i];
+  end
+
+  // ==========================================================================
+  // Refusal pulses per owner
+  // ==========================================================================
+  logic [NUM_OWNERS-1:0] owner_refused_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      owner_refused_q <= '0;
+    end else begin
+      owner_refused_q <= '0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        if (refuse[i]) begin
+          owner_refused_q[PORT_OWNER[i]] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  assign own.refused = owner_refused_q;
+
+endmodule
