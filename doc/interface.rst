@@ -1523,8 +1523,9 @@ controller or the host. The rules are:
 * TRANSFER hands a bank from the named current owner to a new owner in one
   write;
 * a CLAIM on an owned bank, any command on a bank with a change in flight,
-  a RELEASE or TRANSFER whose named owner is not the current one, and a
-  TRANSFER or CLAIM to NONE or to the current owner are rejected;
+  a RELEASE or TRANSFER whose named owner is not the current one or is
+  NONE, a TRANSFER or CLAIM to NONE or to the current owner, operation 3
+  and an owner code of 5 to 7 are rejected;
 * an accepted command made in cycle m (the store's memory stage, or the
   host's bus cycle) takes effect in cycle m+2. A step entering the bank in
   cycle m+2 sees the new owner, and one entering in m+1 the old owner;
@@ -1538,6 +1539,44 @@ made it even when the bank has changed owner since, so a hand-over takes
 two cycles and the old owner's data drains. Two steps entering one bank in
 one cycle cannot occur in a correct program. When it happens, the lower
 numbered port is served and the others are refused.
+
+Crossbar details
+----------------
+
+The rules below complete the crossbar's behaviour. m is the cycle of a
+command or register access.
+
+* A change made in cycle m is in effect for steps and commands from m+2. A
+  command on the same bank in m+2 is checked against the new owner and takes
+  effect in m+4. ``XBAR_OWN_TABLE`` read in cycle m shows the owners in
+  effect in m, and its in-flight bit is set for a command accepted in m-1.
+* Reads and writes of every port reach the sub-blocks in p+1, so the old
+  owner's draining read and the new owner's first write never meet at a
+  sub-block.
+* While the core is in reset, every bank whose owner in effect or in
+  flight is ALU or MAC becomes NONE, and an ALU or MAC step entering its
+  bank is dropped without access, refusal or count. A step entering its
+  bank while the hard reset is asserted makes no access.
+* When several ports enter one bank in one cycle, the lowest-numbered port
+  takes the bank if its owner holds it. Every other port is refused.
+* A step without a descriptor continues the stream last opened on its bank
+  by any port. After a hard reset each bank's generator starts at LINEAR,
+  offset 0, stride 0. A BITREV step carries exactly 1 element.
+* Read data lanes at and above the step's count are zero.
+* A write to ``XBAR_RD_COUNT`` or ``XBAR_WR_COUNT`` in cycle m sets the
+  count, and samples of steps accepted in m are not counted. A read in m
+  returns the samples of steps accepted before m. The counters wrap at
+  2^32. A read of ``XBAR_OWN_CMD`` returns 0 and a write to
+  ``XBAR_OWN_TABLE`` is ignored, both without error.
+* A faulted cluster still drops the read data of its outstanding steps.
+  ``VSEQ_CTRL.CLEAR`` takes effect only once none is left, at the latest in
+  p+6 for the last step p presented before the fault.
+* A DMA descriptor counts as incomplete from its first burst until it
+  completes, so a SAVE whose rows have all been read is still incomplete
+  until its last write response. This is stricter than the ownership model
+  needs, and it raises a BANK fault in more cases. After a failed SAVE every
+  owed W beat has all strobes low, including beats of rows read before the
+  change.
 
 Bank counters
 -------------
