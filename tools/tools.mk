@@ -50,6 +50,42 @@ COVSIM_DEFINE      := +define+{define}
 COVSIM_RANDOM_INIT := +verilator+rand+reset+2
 
 # ----------------------------------------------------------------------------
+# Synthesis
+# ----------------------------------------------------------------------------
+# $(1) file list, $(2) top, $(3) parameters as NAME=VALUE, $(4) output folder,
+# $(5) modules kept apart. Libraries, LEFs, constraints and cell lists come
+# from the Makefile.
+
+SYNTH_THREADS ?= 2
+
+SYNTH = SYNTH_FILE_LIST='$(1)' SYNTH_TOP='$(2)' SYNTH_PARAMS='$(3)' SYNTH_OUT='$(4)' SYNTH_KEEP='$(5)' \
+        SYNTH_SDC='$(SYNTH_SDC)' SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' \
+        SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_TIE_CELLS='$(SYNTH_TIE_CELLS)' \
+        SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_PATHS='$(SYNTH_PATHS)' \
+        gatesyn $(ROOT)/tools/synth.tcl
+
+# $(1) output folder, $(2) units as MODULE=INSTANCE
+SYNTH_SUMMARY = $(PYTHON) $(ROOT)/tools/synth_summary.py --dir $(1) --units '$(2)' --paths $(SYNTH_PATHS)
+
+# ----------------------------------------------------------------------------
+# Layout
+# ----------------------------------------------------------------------------
+# The stock OpenROAD-flow-scripts run on laypnr and start from the synthesis
+# netlist. $(1) config, $(2) design, $(3) netlist, $(4) work folder.
+
+PNR_EXE   = $(shell command -v laypnr)
+PNR_CORES ?= 2
+
+# PNR_ALIGN_VIRTUAL_CLOCKS gives the port clock the latency of the built tree
+PNR = test -n "$(PNR_EXE)" && \
+      PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) DESIGN_NAME=$(2) \
+          SYNTH_NETLIST_FILES=$(3) WORK_HOME=$(4) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+          finish
+
+# $(1) work folder
+PNR_CHECK = $(PYTHON) $(ROOT)/tools/pnr_check.py --dir $(1)
+
+# ----------------------------------------------------------------------------
 # Test programs
 # ----------------------------------------------------------------------------
 
