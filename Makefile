@@ -38,9 +38,37 @@ MUTANT_TABLE  := dv/mutants/mutants.tsv
 MUTANT_JOINED := dv/mutants/joined.txt
 MUTANTS       ?=
 
+# ----------------------------------------------------------------------------
+# Synthesis and layout
+# ----------------------------------------------------------------------------
+
+ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
+
+SYNTH_BUILD    := default
+SYNTH_SDC      := syn/mbp_top.sdc
+SYNTH_DIR       = $(BUILD_DIR)/synth
+SYNTH_PATHS    := 10
+SYNTH_UNITS    := mbp_ctl=u_ctl mbp_vseq=u_alu.u_vseq mbp_vlsu=u_alu.u_vlsu mbp_calu=u_alu.u_calu \
+                  mbp_mem=u_mem mbp_xbar=u_xbar mbp_dma=u_dma mbp_dma_host=u_host mbp_dma_mbx=u_mbx \
+                  mbp_evt=u_evt mbp_regdec=u_regdec mbp_glb=u_glb
+SYNTH_KEEP     := $(foreach unit,$(SYNTH_UNITS),$(firstword $(subst =, ,$(unit))))
+SYNTH_LIBS      = $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_, \
+                      AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+                      OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
+                      SIMPLE_RVT_SS_nldm_211120.lib.gz) \
+                  $(MACRO_CELLS:%=$(ASAP7_DIR)/lib/NLDM/%.lib)
+SYNTH_LEFS      = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+                  $(MACRO_CELLS:%=$(ASAP7_DIR)/lef/%.lef)
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_TIE_CELLS := TIEHIx1_ASAP7_75t_R H TIELOx1_ASAP7_75t_R L
+
+PNR_CONFIG := syn/config.mk
+PNR_UNIT   ?= mbp_ctl
+PNR_DIR     = $(BUILD_DIR)/pnr/$(PNR_UNIT)
+
 include $(ROOT)/tools/tools.mk
 
-.PHONY: all lint elab test test-sim test-verilator model mutants mutants-draw versions clean \
+.PHONY: all lint elab test test-sim test-verilator model mutants mutants-draw synth pnr versions clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -120,6 +148,26 @@ mutants:
 mutants-draw:
 	@test -n "$(UNIT)" -a -n "$(N)" || { echo "usage: make mutants-draw UNIT=name N=count [KIND=control|datapath]"; exit 1; }
 	cd $(ROOT) && bash dv/mutants/draw.sh $(UNIT) $(N) $(KIND)
+
+# ----------------------------------------------------------------------------
+# Synthesis and layout, outside CI
+# ----------------------------------------------------------------------------
+
+synth:
+	@test -d "$(ASAP7_DIR)" || { echo "synth: FLOW_HOME does not hold the asap7 platform"; exit 1; }
+	@rm -rf $(SYNTH_DIR) && mkdir -p $(SYNTH_DIR)
+	cd $(ROOT) && { $(call SYNTH,$($(SYNTH_BUILD)_FILES),$(TOP),$($(SYNTH_BUILD)_PARAMS),$(SYNTH_DIR),$(SYNTH_KEEP)); } \
+	    2>&1 | tee $(SYNTH_DIR)/synth.log
+	cd $(ROOT) && $(call SYNTH_SUMMARY,$(SYNTH_DIR),$(SYNTH_UNITS)) | tee $(SYNTH_DIR)/summary.txt
+
+pnr:
+	@test -d "$(ASAP7_DIR)" || { echo "pnr: FLOW_HOME does not hold the asap7 platform"; exit 1; }
+	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/synth
+	cd $(ROOT) && { $(call SYNTH,$(default_FILES),$(PNR_UNIT),,$(PNR_DIR)/synth,); } \
+	    2>&1 | tee $(PNR_DIR)/synth/synth.log
+	cd $(ROOT) && { $(call PNR,$(ROOT)/$(PNR_CONFIG),$(PNR_UNIT),$(PNR_DIR)/synth/$(PNR_UNIT).v,$(PNR_DIR)); } \
+	    2>&1 | tee $(PNR_DIR)/pnr.log
+	cd $(ROOT) && $(call PNR_CHECK,$(PNR_DIR)) | tee $(PNR_DIR)/summary.txt
 
 # ----------------------------------------------------------------------------
 # Housekeeping
