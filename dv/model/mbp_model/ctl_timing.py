@@ -181,6 +181,11 @@ class Controller:
         entry.cycle = cycle
         port.push(entry)
         self.pushes.append(entry)
+
+        # A push in the fault cycle is lost and traps in its memory stage, so
+        # the instruction does not retire and keeps its loop count.
+        if port.dropped(entry):
+            raise Trap(iss.EXC_ILLEGAL, decoded.insn)
         return cycle, self.hart.retire_vector(decoded)
 
     # ------------------------------------------------------------------------
@@ -205,7 +210,7 @@ class Controller:
 
         self.jobs.pop(0)
         self.in_job = True
-        self.hart.pc = job.entry & MASK32
+        self.hart.pc = job.entry & ~3 & MASK32
         self.front = start + JOB_FETCH_TO_EXECUTE
         late = start - job.due
         self.events.append(Event(start, "job", job.entry, f"trigger {job.trigger} late {late}"))

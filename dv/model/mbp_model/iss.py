@@ -87,6 +87,7 @@ CSR_LOOP = {
     0x7C6: (1, "count"),
 }
 READ_ONLY_CSRS = {CSR_MISA, CSR_MIP, CSR_MVENDORID, CSR_MARCHID, CSR_MIMPID, CSR_MHARTID}
+LOOP_ADDRESS_MASK = 0xFFFC
 
 MISA_VALUE = 0x4000_1100
 MSTATUS_MIE = 1 << 3
@@ -462,7 +463,25 @@ class Hart:
             decoded.sources = ()
             decoded.fetch_fault = True
             return decoded
-        return decode(pc, self.itcm[(pc - ITCM_BASE) >> 2])
+        decoded = decode(pc, self.itcm[(pc - ITCM_BASE) >> 2])
+        if not decoded.illegal and not self.word_legal(decoded):
+            decoded.illegal = True
+            decoded.sources = ()
+        return decoded
+
+    def word_legal(self, decoded):
+        """Checks that need only the instruction word and the build.
+
+        A failure here is found in decode, so the instruction never waits for
+        its operands.
+        """
+        if decoded.opcode == OPC_SYSTEM and decoded.funct3 & 3:
+            number = decoded.insn >> 20
+            writes = decoded.funct3 & 3 == 1 or decoded.rs1 != 0
+            return self.csr_known(number) and not (writes and number in READ_ONLY_CSRS)
+        if decoded.opcode in (OPC_CUSTOM0, OPC_CUSTOM1):
+            return self.vector_word_legal(decoded)
+        return True
 
     # ------------------------------------------------------------------------
     # Traps
@@ -545,9 +564,10 @@ class Hart:
         elif number == CSR_MTVAL:
             self.mtval = value
 
-        # A counter write holds for the next cycle; the writer's own increment is lost
+        # The write cycle loads the counter instead of counting, so neither
+        # half advances in it
         elif number in (CSR_MCYCLE, CSR_MCYCLEH):
-            current = self.mcycle(self.cycle + 1)
+            current = self.mcycle(self.cycle)
             if number == CSR_MCYCLE:
                 new = (current & ~MASK32 & MASK64) | value
             else:
@@ -559,6 +579,8 @@ class Hart:
             self.minstret = ((value << 32) | (self.minstret & MASK32)) - 1
         elif number in CSR_LOOP:
             index, name = CSR_LOOP[number]
+            if name != "count":
+                value &= LOOP_ADDRESS_MASK
             setattr(self.loops[index], name, value)
             self.loop_write_instret[index] = self.minstret
         else:
@@ -629,47 +651,45 @@ class Hart:
     # Vector instruction checks
     # ------------------------------------------------------------------------
 
-    def vector_instruction(self, decoded, faulted):
-        """Return the queue entry of a vector instruction or raise its trap."""
-        self.check_sources(decoded)
-        insn = decoded.insn
+    def vector_word_legal(self, decoded):
         cluster = ALU if decoded.opcode == OPC_CUSTOM0 else MAC
         mods = decoded.rd
-        rs1_value = self.x[decoded.rs1]
-        rs2_value = self.x[decoded.rs2]
-        illegal = Trap(EXC_ILLEGAL, insn)
-
         present = self.build.has_alu if cluster == ALU else self.build.has_mac
         if not present:
-            raise illegal
+            return False
         if decoded.funct3 == VCLASS_CFG:
             count = ALU_CFG_COUNT if cluster == ALU else MAC_CFG_COUNT
-            if mods != 0 or decoded.rs2 != 0 or decoded.funct7 >= count:
-                raise illegal
-        elif decoded.funct3 == VCLASS_OP:
-            names = ALU_OPS if cluster == ALU else MAC_OPS
-            name = names.get(decoded.funct7)
-            if name is None or (name == "BFLY" and not self.build.has_butterfly):
-                raise illegal
+            return mods == 0 and decoded.rs2 == 0 and decoded.funct7 < count
+        if decoded.funct3 != VCLASS_OP:
+            return False
+        name = (ALU_OPS if cluster == ALU else MAC_OPS).get(decoded.funct7)
+        if name is None or (name == "BFLY" and not self.build.has_butterfly):
+            return False
+        if cluster == MAC:
+            return not mods & 0x1C
+        code_source = (mods >> 2) & 3
+        if mods & 3 not in ALU_LOAD_MODES[name]:
+            return False
+        return code_source == CSRC_INSTR or (name in ("CORR", "DESCR") and self.build.has_cgen)
+
+    def vector_instruction(self, decoded, faulted):
+        """Return the queue entry of a word-legal vector instruction or raise its trap."""
+        self.check_sources(decoded)
+        cluster = ALU if decoded.opcode == OPC_CUSTOM0 else MAC
+        rs1_value = self.x[decoded.rs1]
+        rs2_value = self.x[decoded.rs2]
+        illegal = Trap(EXC_ILLEGAL, decoded.insn)
+
+        # Operand value checks
+        if decoded.funct3 == VCLASS_OP:
+            name = (ALU_OPS if cluster == ALU else MAC_OPS)[decoded.funct7]
             if not VLEN_MIN <= rs1_value <= VLEN_MAX:
                 raise illegal
-            if cluster == ALU:
-                load_mode = mods & 3
-                code_source = (mods >> 2) & 3
-                if load_mode not in ALU_LOAD_MODES[name]:
-                    raise illegal
-                if code_source != CSRC_INSTR and (name not in ("CORR", "DESCR") or not self.build.has_cgen):
-                    raise illegal
-            else:
-                if name in MAC_SHIFTED_OPS and rs2_value & 7 > PROD_SHIFT_MAX:
-                    raise illegal
-                if mods & 0x1C:
-                    raise illegal
-        else:
-            raise illegal
+            if name in MAC_SHIFTED_OPS and rs2_value & 7 > PROD_SHIFT_MAX:
+                raise illegal
         if faulted:
             raise illegal
-        return VectorPush(0, cluster, decoded.funct3, decoded.funct7, mods, rs1_value, rs2_value, decoded.pc)
+        return VectorPush(0, cluster, decoded.funct3, decoded.funct7, decoded.rd, rs1_value, rs2_value, decoded.pc)
 
     # ------------------------------------------------------------------------
     # Execute

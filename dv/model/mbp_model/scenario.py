@@ -52,6 +52,10 @@ class FaultWindow:
     set: int
     clear: int = None
 
+    @property
+    def fault_cycle(self):
+        return self.set - 1
+
     def covers(self, cycle):
         return self.set <= cycle and (self.clear is None or cycle < self.clear)
 
@@ -76,6 +80,10 @@ class ClusterPort:
 
     def push(self, entry):
         raise NotImplementedError
+
+    def dropped(self, entry):
+        """True when a fault in the push cycle kept entry out of the queue."""
+        return entry.start is None and self.faulted(entry.cycle + 1)
 
     def next_change(self, cycle):
         """First cycle after cycle at which faulted() may change, or None."""
@@ -104,7 +112,7 @@ class StubCluster(ClusterPort):
 
     def dropped_at(self, pushed, start):
         for window in self.faults:
-            if pushed < window.set <= start:
+            if pushed <= window.fault_cycle <= start:
                 return window.set
         return None
 
@@ -233,8 +241,11 @@ def load_scenario(path=None):
         name = fault["cluster"]
         if name not in (ALU, MAC):
             raise ValueError(f"{path}: unknown cluster {name}")
+        if ("set" in fault) == ("fault" in fault):
+            raise ValueError(f"{path}: a fault window needs exactly one of set and fault")
+        level_set = number(fault["set"]) if "set" in fault else number(fault["fault"]) + 1
         clear = fault.get("clear")
-        window = FaultWindow(number(fault["set"]), None if clear is None else number(clear))
+        window = FaultWindow(level_set, None if clear is None else number(clear))
         scenario.faults.setdefault(name, []).append(window)
 
     build = data.get("build", {})

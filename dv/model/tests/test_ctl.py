@@ -67,6 +67,13 @@ def cycles(controller):
     return {commit.pc: commit.cycle for commit in controller.commits}
 
 
+def loop_setup(index, start, end, count):
+    base = 0x7C0 + 4 * index
+    return li("t0", start) + [csr("csrrw", 0, base, "t0")] + li("t0", end) + [csr("csrrw", 0, base + 1, "t0")] + li(
+        "t0", count
+    ) + [csr("csrrw", 0, base + 2, "t0")]
+
+
 # ============================================================================
 # Architectural results
 # ============================================================================
@@ -181,7 +188,7 @@ class Arithmetic(unittest.TestCase):
         controller = Controller(body + end_sequence(), b"", Scenario(), device=device)
         controller.run()
         self.assertEqual(controller.hart.x[8], 0x55)
-        self.assertEqual(mailbox.stores, [(iss.MBX_C2H_MSG0_ADDR, 1, 9)])
+        self.assertEqual(mailbox.stores, [(iss.MBX_C2H_MSG0_ADDR, 1, 10)])
 
 
 # ============================================================================
@@ -270,25 +277,19 @@ class Traps(unittest.TestCase):
 
 
 class HardwareLoops(unittest.TestCase):
-    def loop_setup(self, index, start, end, count):
-        base = 0x7C0 + 4 * index
-        return li("t0", start) + [csr("csrrw", 0, base, "t0")] + li("t0", end) + [csr("csrrw", 0, base + 1, "t0")] + li(
-            "t0", count
-        ) + [csr("csrrw", 0, base + 2, "t0")]
-
     def test_single_loop_has_no_overhead(self):
-        setup = self.loop_setup(0, 0x20, 0x24, 3)
+        setup = loop_setup(0, 0x20, 0x24, 3)
         body = [opi("addi", "s0", 0, 0), opi("addi", "s1", 0, 0), opi("addi", "s0", "s0", 1), opi("addi", "s1", "s1", 2)]
         controller = run(setup + body + end_sequence())
         self.assertEqual((controller.hart.x[8], controller.hart.x[9]), (3, 6))
         loop_cycles = [commit.cycle for commit in controller.commits if 0x20 <= commit.pc <= 0x24]
-        self.assertEqual(loop_cycles, list(range(12, 18)))
+        self.assertEqual(loop_cycles, list(range(13, 19)))
         self.assertEqual(controller.hart.loops[0].count, 0)
 
     def test_nested_loops_sharing_an_end(self):
-        inner = self.loop_setup(0, 0x60, 0x60, 2)
+        inner = loop_setup(0, 0x60, 0x60, 2)
         program = image(
-            (0, self.loop_setup(1, 0x40, 0x60, 3) + [opi("addi", "s0", 0, 0), jal(0, 0x40 - 0x1C)]),
+            (0, loop_setup(1, 0x40, 0x60, 3) + [opi("addi", "s0", 0, 0), jal(0, 0x40 - 0x1C)]),
             (0x40, inner + [NOP, NOP]),
             (0x60, [opi("addi", "s0", "s0", 1)] + end_sequence()),
         )
@@ -297,14 +298,22 @@ class HardwareLoops(unittest.TestCase):
         self.assertEqual(controller.hart.loops[1].count, 0)
 
     def test_taken_branch_at_loop_end_keeps_count(self):
-        setup = self.loop_setup(0, 0x20, 0x24, 3)
+        setup = loop_setup(0, 0x20, 0x24, 3)
         body = [opi("addi", "s0", 0, 0), NOP, opi("addi", "s0", "s0", 1), branch("beq", 0, 0, 8)]
         controller = run(setup + body + [NOP, NOP] + end_sequence())
         self.assertEqual(controller.hart.x[8], 1)
         self.assertEqual(controller.hart.loops[0].count, 3)
 
+    def test_loop_address_bits(self):
+        body = li("t0", -1)
+        for number, rd in ((0x7C0, "a0"), (0x7C1, "a1"), (0x7C2, "a2")):
+            body += [csr("csrrw", 0, number, "t0"), csr("csrrs", rd, number, 0)]
+        body += [csr("csrrw", 0, 0x7C2, 0)]
+        controller = run(body + end_sequence())
+        self.assertEqual(controller.hart.x[10:13], [0xFFFC, 0xFFFC, 0xFFFF_FFFF])
+
     def test_late_loop_write_is_reported(self):
-        setup = self.loop_setup(0, 0x1C, 0x1C, 3)
+        setup = loop_setup(0, 0x1C, 0x1C, 3)
         with self.assertRaises(iss.ProgramError):
             run(setup + [opi("addi", "s0", 0, 1)] + end_sequence())
 
@@ -331,13 +340,13 @@ class Timing(unittest.TestCase):
             opi("addi", "t5", "t4", 1),
         ]
         controller = run(body + end_sequence())
-        self.assertEqual([commit.cycle for commit in controller.commits[:8]], [4, 5, 6, 7, 9, 10, 11, 12])
-        self.assertEqual(controller.end_cycle, 16)
+        self.assertEqual([commit.cycle for commit in controller.commits[:8]], [5, 6, 7, 8, 10, 11, 12, 13])
+        self.assertEqual(controller.end_cycle, 17)
 
     def test_lui_after_load_has_no_hazard(self):
         body = [lui("t0", 0x10), load("lw", "t1", "t0", 0), lui("t2", 6 << 3)]
         controller = run(body + end_sequence())
-        self.assertEqual(cycles(controller)[8], 6)
+        self.assertEqual(cycles(controller)[8], 7)
 
     def test_branches_jumps_and_multiply(self):
         body = [
@@ -354,18 +363,18 @@ class Timing(unittest.TestCase):
         ]
         controller = run(body + end_sequence())
         got = cycles(controller)
-        self.assertEqual(got[0x04], 5)
-        self.assertEqual(got[0x08], 6)
-        self.assertEqual(got[0x10], 9)
-        self.assertEqual(got[0x14], 11)
-        self.assertEqual(got[0x18], 12)
-        self.assertEqual(got[0x20], 15 + 33)
-        self.assertEqual(got[0x24], 49)
+        self.assertEqual(got[0x04], 6)
+        self.assertEqual(got[0x08], 7)
+        self.assertEqual(got[0x10], 10)
+        self.assertEqual(got[0x14], 12)
+        self.assertEqual(got[0x18], 13)
+        self.assertEqual(got[0x20], 16 + 33)
+        self.assertEqual(got[0x24], 50)
 
     def test_exception_handler_timing(self):
         program = image((0, handler_setup() + [ECALL]), (HANDLER, [NOP] + end_sequence()))
         controller = run(program)
-        self.assertEqual(cycles(controller)[HANDLER], 4 + 4 + 2)
+        self.assertEqual(cycles(controller)[HANDLER], 5 + 4 + 2)
 
     def test_interrupt_on_instruction_in_execute(self):
         setup = handler_setup() + li("t1", iss.MIE_MEIE) + [
@@ -376,7 +385,7 @@ class Timing(unittest.TestCase):
         handler = [csr("csrrs", "a0", iss.CSR_MEPC, 0), csr("csrrs", "a1", iss.CSR_MCAUSE, 0)] + end_sequence()
         scenario = Scenario(irq_ext=Level([(20, 1)]))
         controller = run(image((0, body), (HANDLER, handler)), scenario)
-        self.assertEqual(controller.hart.x[10], 4 * (20 - 2))
+        self.assertEqual(controller.hart.x[10], 4 * (20 - 3))
         self.assertEqual(controller.hart.x[11], iss.INT_EXTERNAL)
         self.assertEqual(cycles(controller)[HANDLER], 24 + 2)
 
@@ -390,10 +399,10 @@ class Timing(unittest.TestCase):
         scenario = Scenario(irq_ext=Level([(10, 1)]))
         controller = run(image((0, body), (HANDLER, handler)), scenario)
         self.assertEqual(controller.hart.x[10], 0x1C)
-        self.assertEqual(cycles(controller)[HANDLER], 8 + 34 + 4 + 2)
+        self.assertEqual(cycles(controller)[HANDLER], 9 + 34 + 4 + 2)
 
     def test_job_start_on_time_and_late(self):
-        for due, execute in ((30, 32), (3, 8)):
+        for due, execute in ((30, 33), (3, 9)):
             with self.subTest(due=due):
                 body = [NOP, NOP, WFI]
                 entry = [csr("csrrs", "a0", iss.CSR_MCYCLE, 0)] + end_sequence()
@@ -419,8 +428,8 @@ class Timing(unittest.TestCase):
         scenario = Scenario(queues={"mac": {"op_cycles": 10}})
         controller = run(body + end_sequence(), scenario)
         pushes = [entry.cycle for entry in controller.pushes]
-        self.assertEqual(pushes, [3, 4, 5, 6, 7, 15])
-        self.assertEqual(cycles(controller)[0x18], 17)
+        self.assertEqual(pushes, [4, 5, 6, 7, 8, 16])
+        self.assertEqual(cycles(controller)[0x18], 18)
 
     def test_fault_during_wait_traps(self):
         body = handler_setup() + li("a0", 16) + [vector("mac", 0, 5, 0, "a0", 0)] * 6
@@ -431,6 +440,74 @@ class Timing(unittest.TestCase):
         self.assertEqual(controller.hart.x[12], 0x20)
         self.assertEqual(len(controller.pushes), 5)
         self.assertEqual(cycles(controller)[HANDLER], 12 + 4 + 2)
+
+    def test_push_in_fault_cycle(self):
+        body = handler_setup() + li("a0", 16) + [vector("alu", 0, 2, 2, "a0", 0)]
+        handler = [
+            csr("csrrs", "s0", iss.CSR_MCAUSE, 0),
+            csr("csrrs", "s1", iss.CSR_MEPC, 0),
+            csr("csrrs", "s2", iss.CSR_MTVAL, 0),
+        ] + end_sequence()
+        for level_set, dropped in ((7, True), (8, False)):
+            with self.subTest(level_set=level_set):
+                scenario = Scenario(faults={"alu": [FaultWindow(level_set)]})
+                controller = run(image((0, body + end_sequence(7)), (HANDLER, handler)), scenario)
+                self.assertEqual([entry.cycle for entry in controller.pushes], [6])
+                self.assertIsNone(controller.pushes[0].start)
+                if dropped:
+                    self.assertEqual(controller.hart.x[8:10], [2, 0x0C])
+                    self.assertEqual(controller.hart.x[18], body[-1])
+                    self.assertNotIn(0x0C, cycles(controller))
+                    self.assertEqual(cycles(controller)[HANDLER], 12)
+                else:
+                    self.assertEqual(cycles(controller)[0x0C], 8)
+                    self.assertEqual(controller.end_value, 7)
+
+    def test_dropped_push_at_loop_end_keeps_count(self):
+        setup = handler_setup() + loop_setup(0, 0x28, 0x28, 3) + li("a0", 16) + [NOP]
+        body = setup + [vector("alu", 0, 2, 2, "a0", 0)]
+        handler = [csr("csrrs", "s0", 0x7C2, 0), csr("csrrs", "s1", iss.CSR_MEPC, 0)] + end_sequence()
+        scenario = Scenario(faults={"alu": [FaultWindow(14)]})
+        controller = run(image((0, body), (HANDLER, handler)), scenario)
+        self.assertEqual(controller.pushes[0].cycle, 13)
+        self.assertEqual(controller.hart.x[8:10], [3, 0x28])
+
+    def test_job_entry_low_bits_ignored(self):
+        entry = [csr("csrrs", "a0", iss.CSR_MCYCLE, 0)] + end_sequence()
+        scenario = Scenario(jobs=[Job(30, 0x203)])
+        controller = run(image((0, [NOP, NOP, WFI]), (0x200, entry)), scenario)
+        self.assertEqual(cycles(controller)[0x200], 35)
+
+    def test_word_level_illegal_never_waits(self):
+        cases = [
+            (csr("csrrw", 0, 0x7C3, "t1"), 14),
+            (csr("csrrs", "t2", iss.CSR_MHARTID, "t1"), 14),
+            (vector("alu", 3, 0, 0, "t1", 0), 14),
+            (vector("alu", 0, 2, 0, "t1", 0), 14),
+            (vector("mac", 0, 0, 4, "t1", 0), 14),
+            (vector("alu", 0, 2, 2, "t1", 0), 15),
+        ]
+        for insn, handler_writeback in cases:
+            with self.subTest(insn=f"{insn:08x}"):
+                body = handler_setup() + li("t0", DTCM) + [load("lw", "t1", "t0", 0), insn]
+                handler = [csr("csrrs", "s0", iss.CSR_MCAUSE, 0)] + end_sequence()
+                controller = run(image((0, body), (HANDLER, handler)))
+                self.assertEqual(controller.hart.x[8], 2)
+                self.assertEqual(cycles(controller)[HANDLER], handler_writeback)
+
+    def test_counter_writes(self):
+        body = li("t1", 5) + [
+            csr("csrrw", 0, iss.CSR_MCYCLEH, "t1"),
+            csr("csrrs", "a0", iss.CSR_MCYCLEH, 0),
+            csr("csrrs", "a1", iss.CSR_MCYCLE, 0),
+        ]
+        body += li("t1", -1) + [
+            csr("csrrw", 0, iss.CSR_MCYCLE, "t1"),
+            csr("csrrs", "a2", iss.CSR_MCYCLE, 0),
+            csr("csrrs", "a3", iss.CSR_MCYCLEH, 0),
+        ]
+        controller = run(body + end_sequence())
+        self.assertEqual(controller.hart.x[10:14], [5, 5, 0xFFFF_FFFF, 6])
 
     def test_vector_checks(self):
         illegal = [

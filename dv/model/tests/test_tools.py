@@ -51,8 +51,8 @@ class Tools(unittest.TestCase):
         self.assertEqual(result.returncode, 0, result.stderr)
         with open(out, encoding="ascii") as trace:
             lines = trace.read().splitlines()
-        self.assertEqual(lines[0], "00000000 02a00513 10 0000002a 4")
-        self.assertEqual(lines[-1].split()[4], "8")
+        self.assertEqual(lines[0], "00000000 02a00513 10 0000002a 5")
+        self.assertEqual(lines[-1].split()[4], "9")
 
     def test_compare_finds_every_mismatch(self):
         result, out = self.predict([opi("addi", "a0", 0, 42)] + end_sequence())
@@ -86,7 +86,7 @@ class Tools(unittest.TestCase):
         scenario = {
             "jobs": [{"due": 40, "entry": "0x200"}],
             "irq_ext": [[30, 1], [33, 0]],
-            "faults": [{"cluster": "mac", "set": 50}],
+            "faults": [{"cluster": "mac", "set": 50}, {"cluster": "alu", "fault": 60, "clear": 70}],
             "queues": {"alu": {"op_cycles": 5}},
             "registers": {"0x24000": [1, 2]},
             "register_faults": [{"address": "0x22000", "access": "write"}],
@@ -104,6 +104,7 @@ class Tools(unittest.TestCase):
                 "job 40 00000200 0",
                 "irq_ext 30 1",
                 "irq_ext 33 0",
+                "fault alu 61 70",
                 "fault mac 50 -1",
                 "reg 00024000 00000001",
                 "reg 00024000 00000002",
@@ -116,6 +117,13 @@ class Tools(unittest.TestCase):
         path = self.write("bad.json", json.dumps({"job": []}))
         with self.assertRaises(ValueError):
             load_scenario(path)
+
+    def test_fault_window_takes_one_start(self):
+        for window in ({"cluster": "alu"}, {"cluster": "alu", "set": 5, "fault": 4}):
+            with self.subTest(window=window):
+                path = self.write("bad.json", json.dumps({"faults": [window]}))
+                with self.assertRaises(ValueError):
+                    load_scenario(path)
 
 
 if __name__ == "__main__":
