@@ -1031,10 +1031,15 @@ The rules below complete the controller's timing and behaviour.
 * Only registers that an instruction reads count as uses for the load-use
   and multiply-use penalty. Store data and branch operands are uses. A
   destination of x0 creates no hazard, and an instruction that decodes as
-  illegal never waits.
+  illegal never waits. An illegality that follows from the instruction word
+  and the build alone is found in decode. This covers an unknown CSR, a
+  write to a read-only CSR, and every vector check except the length, the
+  MAC product shift and the faulted check.
 * A read of ``mcycle`` in execute in cycle t returns t. A write of X in
   cycle t makes a read in cycle t+k return X+k-1, and ``mcycleh`` works the
-  same on bits 63:32. An instruction retires when it leaves the memory stage
+  same on bits 63:32. A write to one half loads that half and keeps the
+  other, so the 64-bit counter does not advance in the write cycle. The
+  same holds for ``minstret`` and ``minstreth``. An instruction retires when it leaves the memory stage
   without a trap, and WFI retires. A write of X to ``minstret`` makes the
   next instruction read X.
 * An interrupt is taken in preference to an exception detected in execute
