@@ -1,0 +1,604 @@
+# ============================================================================
+# vseq.py  ALU cluster queue, start rule, step timing and faults
+# ============================================================================
+
+from dataclasses import dataclass, field
+from fractions import Fraction
+
+from . import calu, xbar
+from .iss import MASK32, PAGE_BYTES, REG_BASE, VCLASS_CFG, RegisterDevice
+from .scenario import QUEUE_DEPTH, ClusterPort
+
+# ============================================================================
+# Pipeline depths of the ALU cluster
+# ============================================================================
+
+READ_OFFSET = 1
+ENTER_DELAY = 1
+DATA_DELAY = 3
+UPDATE_OFFSET = 6
+ELEMENT_STORE_OFFSET = 7
+DUMP_STORE_OFFSET = 10
+REFUSAL_REPORT = 2
+
+RATES = [Fraction(4), Fraction(2), Fraction(1), Fraction(1, 2), Fraction(1, 4), Fraction(1, 8), Fraction(1, 16)]
+
+CFG_A0, CFG_A1, CFG_B0, CFG_B1, CFG_S0, CFG_S1, CFG_POST, CFG_CODE, CFG_CTXBASE = range(9)
+ALU_CFG_COUNT = 9
+
+CAUSE_REFUSED = 1
+CAUSE_CONFIG = 2
+
+VALU_PAGE = 4
+VSEQ_STATUS = 0x000
+VSEQ_FAULT_PC = 0x004
+VSEQ_CTRL = 0x008
+VSEQ_RETIRED = 0x00C
+VSEQ_ACC_OVF = 0x010
+
+
+class UnsupportedError(Exception):
+    """An operation that needs a part of the block outside the model."""
+
+
+# ============================================================================
+# Operation plan
+# ============================================================================
+
+
+@dataclass
+class Access:
+    cycle: int
+    port: str
+    bank: int
+    elements: list
+    kind: str
+    step: int = 0
+
+
+@dataclass
+class Operation:
+    entry: object
+    index: int
+    config: list
+    start: int = None
+    op: int = 0
+    load_mode: int = 0
+    clear: bool = False
+    length: int = 0
+    operand: int = 0
+    streams: dict = field(default_factory=dict)
+    config_error: str = None
+    rate: Fraction = Fraction(1)
+    per_step: int = 1
+    interval: int = 1
+    steps: int = 0
+    reads: list = field(default_factory=list)
+    stores: list = field(default_factory=list)
+    dumps: list = field(default_factory=list)
+    updates: list = field(default_factory=list)
+    retire: int = None
+    finished: bool = False
+    dropped_at: int = None
+    cut: int = None
+    faulting: bool = False
+    refused: tuple = None
+
+    @property
+    def is_config(self):
+        return self.entry.vclass == VCLASS_CFG
+
+    def last_read(self):
+        return max((access.cycle for access in self.reads), default=self.start)
+
+    def last_access(self, bank):
+        cycles = [access.cycle for access in self.reads + self.stores if access.bank == bank]
+        return max(cycles, default=None)
+
+    def last_store(self):
+        return max((access.cycle for access in self.stores), default=None)
+
+    def first_store(self):
+        return min((access.cycle for access in self.stores), default=None)
+
+
+def allowed_rate(rates):
+    return min(rates) if rates else Fraction(4)
+
+
+def plan(operation, start):
+    """Place every step, store and accumulator update of an operation starting in cycle start."""
+    operation.start = start
+    if operation.config_error:
+        return
+    op = operation.op
+    mode = operation.load_mode
+    streams = operation.streams
+    post = operation.config[CFG_POST]
+    period = post & 0x1FFF
+
+    # Element rate
+    if mode == calu.LOAD_BCAST:
+        rate = Fraction(1)
+        store_rate = Fraction(streams["S"].rate()) if "S" in streams else None
+    else:
+        element_streams = ["A", "B"] if op == calu.OP_CORR else ["A", "B", "S"]
+        limit = allowed_rate([Fraction(streams[name].rate()) for name in element_streams if name in streams])
+        store_rate = Fraction(streams["S"].rate()) if "S" in streams else None
+        rate = None
+        for candidate in RATES:
+            if candidate > limit:
+                continue
+            if op == calu.OP_CORR and period > 0:
+                per_step = int(max(candidate, 1))
+                results = 8 if mode == calu.LOAD_ONE else 16
+                if period % per_step or candidate * results / period > store_rate:
+                    continue
+            rate = candidate
+            break
+        if rate is None:
+            raise UnsupportedError(f"no element rate meets the dump period {period}")
+    operation.rate = rate
+    per_step = int(max(rate, 1))
+    interval = 1 if rate >= 1 else int(1 / rate)
+    operation.per_step, operation.interval = per_step, interval
+    length = operation.length
+    operation.steps = -(-length // per_step)
+
+    # Read steps and element results
+    for step in range(operation.steps):
+        first = step * per_step
+        elements = list(range(first, min(length, first + per_step)))
+        presented = start + READ_OFFSET + step * interval
+        for name in ("A", "B"):
+            if name in streams:
+                operation.reads.append(Access(presented, name, streams[name].bank, elements, "read", step))
+        if op == calu.OP_CORR:
+            operation.updates.append((start + UPDATE_OFFSET + step * interval, step, elements))
+        elif "S" in streams:
+            operation.stores.append(
+                Access(start + ELEMENT_STORE_OFFSET + step * interval, "S", streams["S"].bank, elements, "element", step)
+            )
+
+    # Dumps
+    if op == calu.OP_CORR and period > 0 and "S" in streams:
+        per_cycle = int(store_rate)
+        results = 16 if mode == calu.LOAD_TWO else 8
+        dump_points = []
+        if mode == calu.LOAD_BCAST:
+            for n in range(length):
+                for index in range(calu.ACCUMULATORS):
+                    lag = n - 6 - 8 * index
+                    if lag > 0 and lag % period == 0:
+                        dump_points.append((n, index))
+        else:
+            dump_points = [(n, None) for n in range(length) if (n + 1) % period == 0]
+        next_element = 0
+        for n, index in dump_points:
+            step = n // per_step
+            first_cycle = start + DUMP_STORE_OFFSET + step * interval
+            operation.dumps.append((n, index, first_cycle))
+            for chunk in range(0, results, per_cycle):
+                count = min(per_cycle, results - chunk)
+                elements = list(range(next_element, next_element + count))
+                next_element += count
+                operation.stores.append(
+                    Access(first_cycle + chunk // per_cycle, "S", streams["S"].bank, elements, "dump", len(operation.dumps) - 1)
+                )
+
+    # Retire cycle
+    ends = [access.cycle + ENTER_DELAY for access in operation.stores]
+    ends += [cycle for cycle, _, _ in operation.updates]
+    operation.retire = max(ends) if ends else operation.last_read() + DATA_DELAY
+
+
+# ============================================================================
+# ALU cluster
+# ============================================================================
+
+
+class AluCluster(ClusterPort):
+    def __init__(self, ownership, banks):
+        self.ownership = ownership
+        self.banks = banks
+        self.operations = []
+        self.accumulators = calu.Accumulators()
+        self.overflow_events = []
+        self.overflow_clears = []
+        self.faults = []
+        self.finished_upto = 0
+        self.retires = []
+
+    # ------------------------------------------------------------------------
+    # Push and start
+    # ------------------------------------------------------------------------
+
+    def configuration(self):
+        """Configuration registers after every write that was not dropped by a fault."""
+        config = [0] * ALU_CFG_COUNT
+        for item in self.operations:
+            if item.is_config and item.dropped_at is None:
+                config[item.entry.func] = item.entry.rs1_value & MASK32
+        return config
+
+    def push(self, entry):
+        operation = Operation(entry, len(self.operations), self.configuration())
+        earlier = [item for item in self.operations if item.dropped_at is None]
+        previous_start = max((item.start for item in earlier), default=-1)
+        earliest = max(entry.cycle + 1, previous_start + 1)
+
+        if operation.is_config:
+            operation.start = earliest
+            operation.finished = True
+            self.operations.append(operation)
+            entry.start = operation.start
+            return
+
+        self.decode(operation)
+        operations = [item for item in earlier if not item.is_config]
+        start = earliest
+        if operations:
+            start = max(start, operations[-1].last_read() + 1)
+        if not operation.config_error:
+            start = self.start_rule(operation, operations, start)
+        plan(operation, start)
+        self.operations.append(operation)
+        entry.start = operation.start
+        for fault in self.faults:
+            if entry.cycle <= fault["cut"] < operation.start:
+                operation.dropped_at = fault["cut"]
+                entry.start = None
+                return
+        if operation.config_error:
+            operation.faulting = True
+            self.add_fault(operation, operation.start, operation.start + 1, CAUSE_CONFIG)
+
+    def decode(self, operation):
+        entry = operation.entry
+        config = operation.config
+        operation.op = entry.func
+        operation.load_mode = entry.mods & 3
+        code_source = (entry.mods >> 2) & 3
+        operation.clear = bool(entry.mods & 0x10)
+        operation.length = entry.rs1_value
+        operation.operand = entry.rs2_value
+        if code_source != 0:
+            raise UnsupportedError(f"code source {code_source} at {entry.pc:#x} needs the code generator model")
+
+        op, mode = operation.op, operation.load_mode
+        names = ["A"]
+        if mode in (calu.LOAD_TWO, calu.LOAD_OPND):
+            names.append("B")
+        period = config[CFG_POST] & 0x1FFF
+        if op in (calu.OP_DESCR, calu.OP_THR) or mode == calu.LOAD_OPND or (op == calu.OP_CORR and period > 0):
+            names.append("S")
+        words = {"A": (CFG_A0, CFG_A1), "B": (CFG_B0, CFG_B1), "S": (CFG_S0, CFG_S1)}
+        for name in names:
+            first, second = words[name]
+            operation.streams[name] = xbar.Stream(config[first], config[second])
+
+        try:
+            for stream in operation.streams.values():
+                stream.check()
+            banks = [stream.bank for stream in operation.streams.values()]
+            if len(set(banks)) != len(banks):
+                raise xbar.DescriptorError("two streams on one bank")
+            if period > 4096:
+                raise xbar.DescriptorError("dump period above 4096")
+            if mode == calu.LOAD_BCAST and (period % 8 or period < 64):
+                raise xbar.DescriptorError("broadcast dump period")
+        except xbar.DescriptorError as error:
+            operation.config_error = str(error)
+
+    @staticmethod
+    def start_rule(operation, earlier, start):
+        """Earliest start cycle from start on that meets rules 2 to 4."""
+        trial = Operation(operation.entry, operation.index, operation.config)
+        for name in ("op", "load_mode", "clear", "length", "operand", "streams"):
+            setattr(trial, name, getattr(operation, name))
+        plan(trial, 0)
+        first_store = trial.first_store()
+        read_banks = {stream.bank for name, stream in operation.streams.items() if name != "S"}
+
+        for item in earlier:
+            for bank in read_banks:
+                last = item.last_access(bank)
+                if last is not None:
+                    start = max(start, last)
+            if first_store is not None:
+                last = item.last_access(operation.streams["S"].bank)
+                if last is not None:
+                    start = max(start, last + 1 - first_store)
+                last = item.last_store()
+                if last is not None:
+                    start = max(start, last + 1 - first_store)
+        return start
+
+    # ------------------------------------------------------------------------
+    # Faults
+    # ------------------------------------------------------------------------
+
+    def add_fault(self, operation, cut, visible, cause):
+        self.faults.append({"cut": cut, "visible": visible, "cause": cause, "pc": operation.entry.pc, "cleared": None})
+        for item in self.operations:
+            if item.dropped_at is None and item.start is not None and item.start > cut:
+                item.dropped_at = cut
+                item.entry.start = None
+            elif item.dropped_at is None and not item.finished and not item.is_config:
+                item.cut = cut if item.cut is None else min(item.cut, cut)
+        operation.cut = cut
+
+    def refusal(self, operation, bound):
+        """First refused step presented up to bound, or None."""
+        cached = operation.refused
+        if cached is None or cached[0] != self.ownership.version:
+            first = None
+            for access in operation.reads + operation.stores:
+                if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != xbar.ALU:
+                    if first is None or access.cycle < first:
+                        first = access.cycle
+            cached = operation.refused = (self.ownership.version, first)
+        first = cached[1]
+        return first if first is not None and first <= bound else None
+
+    def resolve(self, cycle):
+        """Decide every refusal that the controller could see by cycle.
+
+        Steps presented up to cycle - 1 enter their banks by cycle, and no
+        ownership command made later can take effect that early.
+        """
+        bound = cycle - 1
+        candidates = []
+        for operation in self.operations[self.finished_upto:]:
+            if operation.is_config or operation.finished or operation.dropped_at is not None:
+                continue
+            if operation.cut is not None or operation.config_error:
+                continue
+            refused = self.refusal(operation, bound)
+            if refused is not None:
+                candidates.append((refused, operation))
+        if candidates:
+            refused, operation = min(candidates, key=lambda item: item[0])
+            operation.faulting = True
+            self.add_fault(operation, refused + REFUSAL_REPORT, refused + REFUSAL_REPORT + 1, CAUSE_REFUSED)
+        self.finish(bound)
+
+    def fault_at(self, cycle):
+        for fault in self.faults:
+            if fault["visible"] <= cycle and (fault["cleared"] is None or cycle < fault["cleared"]):
+                return fault
+        return None
+
+    def faulted(self, cycle):
+        self.resolve(cycle)
+        return self.fault_at(cycle) is not None
+
+    def full(self, cycle):
+        self.resolve(cycle)
+        return self.level(cycle) >= QUEUE_DEPTH
+
+    def level(self, cycle):
+        count = 0
+        for operation in self.operations:
+            pushed = operation.entry.cycle
+            end = operation.start if operation.dropped_at is None else min(operation.start, operation.dropped_at)
+            if pushed < cycle <= end:
+                count += 1
+        return count
+
+    def next_change(self, cycle):
+        visible = [fault["visible"] for fault in self.faults if fault["visible"] > cycle]
+        for operation in self.operations[self.finished_upto:]:
+            if operation.is_config or operation.finished or operation.dropped_at is not None:
+                continue
+            refused = self.refusal(operation, 1 << 60)
+            if refused is not None and refused + REFUSAL_REPORT + 1 > cycle:
+                visible.append(refused + REFUSAL_REPORT + 1)
+        return min(visible) if visible else None
+
+    def clear_fault(self, cycle):
+        for fault in self.faults:
+            if fault["cleared"] is None and fault["visible"] <= cycle + 1:
+                fault["cleared"] = cycle + 1
+
+    # ------------------------------------------------------------------------
+    # Data path
+    # ------------------------------------------------------------------------
+
+    def finish(self, bound, final=False):
+        """Compute the data of settled operations in order; bound is the last settled step cycle."""
+        for operation in self.operations[self.finished_upto:]:
+            if operation.finished or operation.is_config:
+                if self.operations[self.finished_upto] is operation:
+                    self.finished_upto += 1
+                continue
+            if operation.dropped_at is not None:
+                operation.finished = True
+                if self.operations[self.finished_upto] is operation:
+                    self.finished_upto += 1
+                continue
+            last = max([access.cycle for access in operation.reads + operation.stores] + [operation.start])
+            if not final and operation.cut is None and last > bound:
+                return
+            self.execute(operation)
+            operation.finished = True
+            if self.operations[self.finished_upto] is operation:
+                self.finished_upto += 1
+
+    def stored(self, operation, access):
+        return operation.cut is None or access.cycle <= operation.cut
+
+    def execute(self, operation):
+        cut = operation.cut
+        banks = self.banks
+        if operation.config_error:
+            return
+
+        # Counters of accepted steps
+        for access in operation.reads + operation.stores:
+            if cut is not None and access.cycle > cut:
+                continue
+            if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != xbar.ALU:
+                continue
+            banks.count(access.bank, len(access.elements), access.cycle + ENTER_DELAY, access.kind != "read")
+
+        def used(step):
+            return cut is None or operation.start + READ_OFFSET + step * operation.interval + DATA_DELAY <= cut
+
+        streams = operation.streams
+        config = operation.config
+        code_word = config[CFG_CODE]
+        codes = [(code_word >> (3 * index)) & 7 for index in range(calu.ACCUMULATORS)]
+        results = {}
+
+        def load(name, n):
+            stream = streams[name]
+            return banks.read(stream.bank, stream.offset(n))
+
+        if operation.op == calu.OP_CORR:
+            results = self.correlate(operation, codes, load, used)
+        else:
+            for access in operation.stores:
+                if not used(access.step):
+                    continue
+                for n in access.elements:
+                    b_word = load("B", n) if "B" in streams else 0
+                    results[n] = calu.element(operation.op, operation.operand, codes[0], load("A", n), b_word)
+
+        for access in operation.stores:
+            if not self.stored(operation, access):
+                continue
+            if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != xbar.ALU:
+                continue
+            for n in access.elements:
+                if n in results:
+                    banks.write(access.bank, streams["S"].offset(n), results[n])
+
+        if not operation.faulting and (cut is None or operation.retire <= cut + 1):
+            self.retires.append((operation.retire, operation.entry.pc))
+
+    def correlate(self, operation, codes, load, used):
+        accumulators = self.accumulators
+        mode = operation.load_mode
+        post = operation.config[CFG_POST]
+        period = post & 0x1FFF
+        shift = (post >> 16) & 0x1F
+        if operation.clear:
+            accumulators.clear()
+        dumps = {(n, index): cycle for n, index, cycle in operation.dumps}
+        results = {}
+        next_result = 0
+        line = [0] * calu.LANES
+
+        for n in range(operation.length):
+            step = n // operation.per_step
+            if not used(step):
+                break
+            before = accumulators.overflow
+            update_cycle = operation.start + UPDATE_OFFSET + step * operation.interval
+            if mode == calu.LOAD_BCAST:
+                line = line[1:] + [load("A", n)]
+                for index in range(calu.ACCUMULATORS):
+                    if n < 7 + 8 * index:
+                        continue
+                    for lane in range(calu.LANES):
+                        accumulators.add(lane, index, calu.rotate(calu.unpack(line[lane]), codes[index]))
+            else:
+                lanes = [(n % 4, load("A", n))]
+                if mode == calu.LOAD_TWO:
+                    lanes.append((4 + n % 4, load("B", n)))
+                for lane, word in lanes:
+                    sample = calu.unpack(word)
+                    for index in range(calu.ACCUMULATORS):
+                        accumulators.add(lane, index, calu.rotate(sample, codes[index]))
+            if accumulators.overflow != before:
+                self.overflow_events.append((update_cycle, accumulators.overflow & ~before))
+
+            # Dumps after this element
+            if period == 0 or "S" not in operation.streams:
+                continue
+            if mode == calu.LOAD_BCAST:
+                for index in range(calu.ACCUMULATORS):
+                    if (n, index) in dumps:
+                        for lane in range(calu.LANES):
+                            results[next_result] = calu.dump_word([accumulators.values[lane][index]], shift)
+                            next_result += 1
+                        accumulators.clear_one(range(calu.LANES), index)
+            elif (n, None) in dumps:
+                groups = [range(0, 4)] + ([range(4, 8)] if mode == calu.LOAD_TWO else [])
+                for lanes in groups:
+                    for index in range(calu.ACCUMULATORS):
+                        parts = [accumulators.values[lane][index] for lane in lanes]
+                        results[next_result] = calu.dump_word(parts, shift)
+                        next_result += 1
+                for lanes in groups:
+                    for index in range(calu.ACCUMULATORS):
+                        accumulators.clear_one(lanes, index)
+        return results
+
+    # ------------------------------------------------------------------------
+    # Register views
+    # ------------------------------------------------------------------------
+
+    def retired_before(self, cycle):
+        return sum(1 for when, _ in self.retires if when < cycle) & MASK32
+
+    def busy(self, cycle):
+        for operation in self.operations:
+            if operation.entry.cycle >= cycle or operation.dropped_at is not None and operation.dropped_at < cycle:
+                continue
+            end = operation.start if operation.is_config else operation.retire
+            if operation.cut is not None:
+                end = min(end, operation.cut)
+            if cycle <= end:
+                return True
+        return False
+
+    def overflow(self, cycle):
+        """Sticky bits seen by a read in cycle; a set wins over a clear in one cycle."""
+        events = [(when, 1, bits) for when, bits in self.overflow_events if when < cycle]
+        events += [(when, 0, mask) for when, mask in self.overflow_clears if when < cycle]
+        value = 0
+        for _, is_set, bits in sorted(events):
+            value = value | bits if is_set else value & ~bits
+        return value & 0xFF
+
+
+class VseqRegisters(RegisterDevice):
+    """VALU page."""
+
+    def __init__(self, cluster):
+        self.cluster = cluster
+
+    def read(self, address, cycle):
+        offset = address - REG_BASE - VALU_PAGE * PAGE_BYTES
+        cluster = self.cluster
+        cluster.resolve(cycle)
+        if offset == VSEQ_STATUS:
+            fault = cluster.fault_at(cycle)
+            value = int(cluster.busy(cycle)) << 1
+            value |= min(cluster.level(cycle), 7) << 8
+            if fault is not None:
+                value |= 1 | (fault["cause"] << 4)
+            return True, value
+        if offset == VSEQ_FAULT_PC:
+            fault = cluster.fault_at(cycle)
+            return True, 0 if fault is None else fault["pc"]
+        if offset == VSEQ_CTRL:
+            return True, 0
+        if offset == VSEQ_RETIRED:
+            return True, cluster.retired_before(cycle)
+        if offset == VSEQ_ACC_OVF:
+            return True, cluster.overflow(cycle)
+        return False, 0
+
+    def write(self, address, value, cycle):
+        offset = address - REG_BASE - VALU_PAGE * PAGE_BYTES
+        if offset == VSEQ_CTRL:
+            if value & 1:
+                self.cluster.clear_fault(cycle)
+            return True
+        if offset == VSEQ_ACC_OVF:
+            self.cluster.overflow_clears.append((cycle, value & 0xFF))
+            return True
+        return offset in (VSEQ_STATUS, VSEQ_FAULT_PC, VSEQ_RETIRED)
