@@ -52,6 +52,9 @@ module mbp_dma_host
   localparam logic [1:0] RESP_SLVERR = 2'b10;
   localparam logic [1:0] RESP_DECERR = 2'b11;
 
+  // Register pages that exist; the rest of the register region decodes to nothing
+  localparam logic [REG_AW-PAGE_AW-1:0] REG_PAGES = 4'(PAGE_MBX) + 4'd1;
+
   typedef enum logic [2:0] {
     ENG_IDLE,
     ENG_REG,
@@ -129,7 +132,8 @@ module mbp_dma_host
       region = REGION_TCM;
     end else if ((take_addr >= DTCM_BASE) && (take_addr < DTCM_BASE + HOST_AW'(DTCM_BYTES))) begin
       region = REGION_TCM;
-    end else if (take_addr[HOST_AW-1:HOST_AW-2] == REG_BASE[HOST_AW-1:HOST_AW-2]) begin
+    end else if ((take_addr[HOST_AW-1:HOST_AW-2] == REG_BASE[HOST_AW-1:HOST_AW-2])
+                 && (take_addr[REG_AW-1:PAGE_AW] < REG_PAGES)) begin
       region = REGION_REG;
     end else begin
       region = REGION_NONE;
