@@ -13,6 +13,7 @@ bind mbp_vseq mbp_vseq_chk u_vseq_chk (
     .faulted_i      (faulted_q),
     .fault_now_i    (fault_now),
     .clear_i        (clear_write),
+    .reads_left_i   (reads_left_i),
     .decide_i       (decide),
     .op_start_i     (op_start),
     .sched_active_i (sched_active_q),
@@ -32,7 +33,9 @@ bind mbp_vseq mbp_vseq_retire #(
     .retire_update_pc_i(retire_update_pc)
 );
 
-bind mbp_vlsu mbp_vlsu_chk u_vlsu_chk (
+bind mbp_vlsu mbp_vlsu_chk #(
+    .LANES(LANES)
+) u_vlsu_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .flush_i     (flush_i),
@@ -43,6 +46,8 @@ bind mbp_vlsu mbp_vlsu_chk u_vlsu_chk (
     .a_count_i   (port_a.count),
     .a_refused_i (port_a.refused),
     .a_rvalid_i  (port_a.rvalid),
+    .b_rvalid_i  (port_b.rvalid),
+    .b_rcount_i  (port_b.rcount),
     .b_req_i     (port_b.req),
     .b_open_i    (port_b.open),
     .b_desc_i    (port_b.desc),
@@ -51,19 +56,40 @@ bind mbp_vlsu mbp_vlsu_chk u_vlsu_chk (
     .s_open_i    (port_s.open),
     .s_desc_i    (port_s.desc),
     .s_count_i   (port_s.count),
-    .capture_i   (capture)
+    .capture_i   (capture),
+    .lane_a_i    (lane_a_o),
+    .lane_b_i    (lane_b_o)
 );
 
 bind mbp_calu mbp_calu_chk u_calu_chk (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
     .element_valid_i(element_store.valid),
-    .dump_valid_i   (dump_store.valid),
-    .dump_count_i   (dump_store.count),
-    .dump_log_c_i   (round_step_q.log_c),
-    .dump_write_i   (dump_q),
-    .drain_i        (drain_q),
-    .drain_left_i   (drain_left_q),
-    .acc_ovf_i      (acc_ovf_o),
-    .acc_ovf_clear_i(acc_ovf_clear_i)
+    .dump_valid_i(dump_store.valid),
+    .dump_count_i(dump_store.count),
+    .dump_log_c_i(round_step_q.log_c),
+    .dump_write_i(dump_q),
+    .drain_i(drain_q),
+    .drain_left_i(drain_left_q),
+    .acc_ovf_i(acc_ovf_o),
+    .acc_ovf_clear_i(acc_ovf_clear_i),
+    .round_lanes_i({
+      round_re_q[3],
+      round_up_re_q[3],
+      round_im_q[3],
+      round_up_im_q[3],
+      round_re_q[2],
+      round_up_re_q[2],
+      round_im_q[2],
+      round_up_im_q[2],
+      round_re_q[1],
+      round_up_re_q[1],
+      round_im_q[1],
+      round_up_im_q[1],
+      round_re_q[0],
+      round_up_re_q[0],
+      round_im_q[0],
+      round_up_im_q[0]
+    }),
+    .round_count_i(round_count_q)
 );

@@ -4,7 +4,9 @@
 
 module mbp_calu_chk
   import mbp_pkg::*;
-(
+#(
+    parameter int unsigned ROUND_W = 2 * (ALU_ACC_W + 3)
+) (
     input logic                clk_i,
     input logic                rst_ni,
     input logic                element_valid_i,
@@ -15,7 +17,11 @@ module mbp_calu_chk
     input logic                drain_i,
     input logic [         4:0] drain_left_i,
     input logic [ALU_ACCS-1:0] acc_ovf_i,
-    input logic [ALU_ACCS-1:0] acc_ovf_clear_i
+    input logic [ALU_ACCS-1:0] acc_ovf_clear_i,
+
+    // Rounding lanes, lane 0 in the low bits
+    input logic [SUBBLOCKS-1:0][ROUND_W-1:0] round_lanes_i,
+    input logic [          2:0]              round_count_i
 );
 
   // ==========================================================================
@@ -40,6 +46,15 @@ module mbp_calu_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dump_write_i && drain_i |-> drain_left_i == 5'd1)
   else $error("calu: dump buffer written with %0d groups still unread", drain_left_i);
+
+  // A dump of fewer results than lanes leaves the upper rounding lanes alone
+  for (genvar i = 0; i < SUBBLOCKS; i++) begin : g_round
+    round_lane_holds :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+        round_lanes_i[i]
+    ) |-> 32'(round_count_i) > i)
+    else $error("calu: rounding lane %0d changed for a dump of %0d results", i, round_count_i);
+  end
 
   // ==========================================================================
   // Overflow flags

@@ -4,7 +4,9 @@
 
 module mbp_vlsu_chk
   import mbp_pkg::*;
-(
+#(
+    parameter int unsigned LANES = ALU_LANES
+) (
     input logic               clk_i,
     input logic               rst_ni,
     input logic               flush_i,
@@ -15,6 +17,8 @@ module mbp_vlsu_chk
     input logic         [2:0] a_count_i,
     input logic               a_refused_i,
     input logic               a_rvalid_i,
+    input logic               b_rvalid_i,
+    input logic         [2:0] b_rcount_i,
     input logic               b_req_i,
     input logic               b_open_i,
     input stream_desc_t       b_desc_i,
@@ -23,7 +27,10 @@ module mbp_vlsu_chk
     input logic               s_open_i,
     input stream_desc_t       s_desc_i,
     input logic         [2:0] s_count_i,
-    input logic               capture_i
+    input logic               capture_i,
+
+    input logic [    LANES-1:0][SAMPLE_W-1:0] lane_a_i,
+    input logic [SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_b_i
 );
 
   // ==========================================================================
@@ -85,5 +92,29 @@ module mbp_vlsu_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (a_req_i |-> a_count_i inside {[1 : 4]}) and (s_req_i |-> s_count_i inside {[1 : 4]}))
   else $error("vlsu: step count out of range");
+
+  // ==========================================================================
+  // Unused lanes hold their input registers
+  // ==========================================================================
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_a
+    lane_a_holds :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+        lane_a_i[l]
+    ) |-> $past(
+        a_rvalid_i
+    ))
+    else $error("vlsu: A lane %0d changed without read data", l);
+  end
+
+  // B lanes carry the second operand only, element i of a B step
+  for (genvar i = 0; i < SUBBLOCKS; i++) begin : g_lane_b
+    lane_b_holds :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+        lane_b_i[i]
+    ) |-> $past(
+        b_rvalid_i && (32'(b_rcount_i) > i)
+    ))
+    else $error("vlsu: B lane %0d changed without an element of B read data", i);
+  end
 
 endmodule

@@ -15,6 +15,7 @@ module mbp_vseq_chk
     input logic       faulted_i,
     input logic       fault_now_i,
     input logic       clear_i,
+    input logic       reads_left_i,
     input logic       decide_i,
     input logic       op_start_i,
     input logic       sched_active_i,
@@ -61,13 +62,32 @@ module mbp_vseq_chk
   // ==========================================================================
   // Faults
   // ==========================================================================
+  // A CLEAR may wait for reads still in flight, so it counts from its write
+  logic clear_asked;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || !faulted_i) clear_asked <= 1'b0;
+    else if (clear_i) clear_asked <= 1'b1;
+  end
+
   fault_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) faulted_i && !clear_i |=> faulted_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      faulted_i && !clear_i && !clear_asked |=> faulted_i)
   else $error("vseq: fault dropped without CLEAR");
 
   queue_empty_after_fault :
   assert property (@(posedge clk_i) disable iff (!rst_ni) fault_now_i |=> level_i == '0)
   else $error("vseq: queue not emptied by a fault");
+
+  // Reads presented by the fault cycle return by F+3, so a CLEAR written
+  // from F+1 on waits at most 3 cycles
+  clear_after_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(faulted_i) |-> $past(!reads_left_i))
+  else $error("vseq: fault cleared with reads still to return");
+
+  clear_takes_effect :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) faulted_i && clear_i |-> ##[1:3] !faulted_i)
+  else $error("vseq: CLEAR not in effect 3 cycles after its write");
 
   // Retires of the cycle after the fault still count
   nothing_while_faulted :

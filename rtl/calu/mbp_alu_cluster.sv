@@ -24,6 +24,7 @@ module mbp_alu_cluster
   logic                                      halt;
   logic                                      refused;
   logic        [  ITCM_AW-1:0]               refused_pc;
+  logic                                      reads_left;
   logic        [ ALU_ACCS-1:0]               acc_ovf;
   logic        [ ALU_ACCS-1:0]               acc_ovf_clear;
   logic                                      lane_valid;
@@ -50,6 +51,7 @@ module mbp_alu_cluster
       .halt_o         (halt),
       .refused_i      (refused),
       .refused_pc_i   (refused_pc),
+      .reads_left_i   (reads_left),
       .acc_ovf_i      (acc_ovf),
       .acc_ovf_clear_o(acc_ovf_clear),
       .irq_fault_o    (irq_fault_o)
@@ -75,7 +77,8 @@ module mbp_alu_cluster
       .lane_b_o    (lane_b),
       .store_i     (store),
       .refused_o   (refused),
-      .refused_pc_o(refused_pc)
+      .refused_pc_o(refused_pc),
+      .reads_left_o(reads_left)
   );
 
   mbp_calu #(

@@ -33,7 +33,8 @@ module mbp_vlsu
     input vstore_t store_i,
 
     output logic               refused_o,
-    output logic [ITCM_AW-1:0] refused_pc_o
+    output logic [ITCM_AW-1:0] refused_pc_o,
+    output logic               reads_left_o
 );
 
   localparam int unsigned HALF = SUBBLOCKS;
@@ -289,5 +290,29 @@ module mbp_vlsu
   assign read_pc_2    = step_2_q.pc;
   assign refused_o    = port_s.refused || port_a.refused || port_b.refused;
   assign refused_pc_o = port_s.refused ? store_pc_2_q : read_pc_2;
+
+  // ==========================================================================
+  // Reads still to return
+  // ==========================================================================
+
+  // Every read is answered BANK_READ_LATENCY cycles after it is presented, so
+  // a short presentation history counts the reads still owed to the ports,
+  // also those dropped after a fault
+  localparam int unsigned HISTORY = BANK_READ_LATENCY - 1;
+
+  logic [HISTORY-1:0] read_history_q;
+  logic               read_presented;
+
+  assign read_presented = port_a.req || port_b.req;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      read_history_q <= '0;
+    end else begin
+      read_history_q <= HISTORY'({read_history_q, read_presented});
+    end
+  end
+
+  assign reads_left_o = read_presented || (read_history_q != '0);
 
 endmodule

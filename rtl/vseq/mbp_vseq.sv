@@ -24,6 +24,7 @@ module mbp_vseq
     output logic                  halt_o,
     input  logic                  refused_i,
     input  logic   [ ITCM_AW-1:0] refused_pc_i,
+    input  logic                  reads_left_i,
     input  logic   [NUM_ACCS-1:0] acc_ovf_i,
     output logic   [NUM_ACCS-1:0] acc_ovf_clear_o,
 
@@ -616,26 +617,37 @@ module mbp_vseq
   logic                  clear_write;
   logic    [PAGE_AW-1:0] reg_offset;
 
+  logic                  clear_pending_q;
+  logic                  clear_now;
+
   assign reg_offset = regs.addr[PAGE_AW-1:0];
   assign clear_write = regs.req && regs.we && (reg_offset == VSEQ_CTRL) &&
                        regs.wdata[VSEQ_CTRL_CLEAR];
 
+  // A CLEAR waits until the reads presented by the fault cycle have come
+  // back, so their dropped data can never reach an operation started after it
+  assign clear_now = faulted_q && (clear_write || clear_pending_q) && !reads_left_i;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      faulted_q   <= 1'b0;
-      cause_q     <= VFAULT_NONE;
-      fault_pc_q  <= '0;
-      irq_fault_o <= 1'b0;
+      faulted_q       <= 1'b0;
+      clear_pending_q <= 1'b0;
+      cause_q         <= VFAULT_NONE;
+      fault_pc_q      <= '0;
+      irq_fault_o     <= 1'b0;
     end else begin
       irq_fault_o <= fault_now;
       if (fault_now) begin
         faulted_q  <= 1'b1;
         cause_q    <= refused_i ? VFAULT_REFUSED : VFAULT_CONFIG;
         fault_pc_q <= refused_i ? refused_pc_i : head.pc;
-      end else if (clear_write) begin
-        faulted_q  <= 1'b0;
-        cause_q    <= VFAULT_NONE;
-        fault_pc_q <= '0;
+      end else if (clear_now) begin
+        faulted_q       <= 1'b0;
+        clear_pending_q <= 1'b0;
+        cause_q         <= VFAULT_NONE;
+        fault_pc_q      <= '0;
+      end else if (faulted_q && clear_write) begin
+        clear_pending_q <= 1'b1;
       end
     end
   end

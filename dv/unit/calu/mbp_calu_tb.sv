@@ -71,7 +71,8 @@ module mbp_calu_tb;
       .lane_b_o    (lane_b),
       .store_i     (store),
       .refused_o   (refused),
-      .refused_pc_o(refused_pc)
+      .refused_pc_o(refused_pc),
+      .reads_left_o()
   );
 
   mbp_calu #(

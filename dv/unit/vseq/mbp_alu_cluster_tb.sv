@@ -352,11 +352,217 @@ module mbp_alu_cluster_tb;
   endtask
 
   // ==========================================================================
+  // Directed test vseq_cex_1
+  // ==========================================================================
+  localparam int unsigned WORDS = NUM_BANKS * BANK_SAMPLES;
+  localparam int unsigned NEVER = 32'hFFFF_FFFF;
+
+  bit          cex_watch = 1'b0;
+  int unsigned cex_fault_cycle;
+  int unsigned cex_last_read;
+  int unsigned cex_reads_sent;
+  int unsigned cex_reads_dropped;
+  int unsigned cex_faulted_from;
+  int unsigned cex_cleared_from;
+  int unsigned cex_clear_cycle;
+
+  function automatic vinstr_t config_write(input int unsigned pc, input vcfg_e index,
+                                           input logic [XLEN-1:0] data);
+    vinstr_t instr;
+    instr        = '0;
+    instr.pc     = ITCM_AW'(pc);
+    instr.vclass = VCLASS_CFG;
+    instr.func   = 7'(index);
+    instr.data   = data;
+    return instr;
+  endfunction
+
+  function automatic vinstr_t vector_op(input int unsigned pc, input alu_op_e func,
+                                        input load_mode_e mode, input int unsigned length,
+                                        input logic [XLEN-1:0] operand);
+    vinstr_t instr;
+    instr         = '0;
+    instr.pc      = ITCM_AW'(pc);
+    instr.vclass  = VCLASS_OP;
+    instr.func    = 7'(func);
+    instr.mods    = 5'(mode);
+    instr.len     = VLEN_W'(length);
+    instr.operand = operand;
+    return instr;
+  endfunction
+
+  // Linear stream of stride 1
+  function automatic logic [XLEN-1:0] linear_stream(input int unsigned bank,
+                                                    input int unsigned offset);
+    return XLEN'(offset) | (XLEN'(bank) << DESC0_BANK_LSB) | (XLEN'(1) << DESC0_STRIDE_LSB);
+  endfunction
+
+  // Port and fault events of the cycle ending at this edge
+  always @(posedge clk) begin
+    if (cex_watch && rst_n) begin
+      if (cex_fault_cycle == NEVER) begin
+        if (port_a.refused || port_b.refused) cex_fault_cycle = cycle;
+        if (port_a.req || port_b.req) cex_last_read = cycle;
+        if (port_a.req) cex_reads_sent++;
+      end
+      if (vq.faulted && port_a.rvalid) cex_reads_dropped++;
+      if (vq.faulted && cex_faulted_from == NEVER) cex_faulted_from = cycle;
+      if (!vq.faulted && cex_faulted_from != NEVER && cex_cleared_from == NEVER) begin
+        cex_cleared_from = cycle;
+      end
+    end
+  end
+
+  // An ADD reads bank 1 through A, which is owned, and bank 0 through B, which
+  // is free. Its first B step is refused while its A reads are still in
+  // flight. CLEAR is written in the first cycle that shows the fault, bank 2
+  // is claimed at the same time, and a copy (THR with T = 0) of bank 2 then
+  // runs into bank 5. The copy must hold bank 2 data only.
+  task automatic run_vseq_cex_1();
+    localparam int unsigned ADD_PC = 32'h10c;
+    localparam int unsigned COPY_PC = 32'h118;
+    localparam int unsigned COPY_FROM = 64;
+    localparam int unsigned COPY_TO = 128;
+    localparam int unsigned COPY_LENGTH = 16;
+
+    logic        [SAMPLE_W-1:0] expected      [WORDS];
+    int unsigned                errors_before;
+    int unsigned                mismatches;
+    int unsigned                clear_due;
+
+    errors_before = errors;
+    rst_n         = 1'b0;
+    running       = 1'b0;
+    force_push    = 1'b0;
+    push_index    = 0;
+    seen_count    = 0;
+    irq_count     = 0;
+    repeat (4) @(posedge clk);
+    u_banks.reset_streams();
+
+    // Banks and expected contents
+    for (int unsigned w = 0; w < WORDS; w++) begin
+      u_banks.mem[w] = {4'(w / BANK_SAMPLES), 4'hc, 12'h0, 12'(w % BANK_SAMPLES)};
+      expected[w]    = u_banks.mem[w];
+    end
+    for (int unsigned n = 0; n < COPY_LENGTH; n++) begin
+      expected[5*BANK_SAMPLES+COPY_TO+n] = u_banks.mem[2*BANK_SAMPLES+COPY_FROM+n];
+    end
+    u_banks.owned = 8'b1111_1010;
+
+    // The copy waits in the list until the fault is cleared
+    push_instr[0] = config_write(32'h100, VCFG_DESC_A0, linear_stream(1, 0));
+    push_instr[1] = config_write(32'h104, VCFG_DESC_B0, linear_stream(0, 0));
+    push_instr[2] = config_write(32'h108, VCFG_DESC_S0, linear_stream(3, 0));
+    push_instr[3] = vector_op(ADD_PC, ALU_ADD, LOAD_OPND, 12, '0);
+    push_instr[4] = config_write(32'h110, VCFG_DESC_A0, linear_stream(2, COPY_FROM));
+    push_instr[5] = config_write(32'h114, VCFG_DESC_S0, linear_stream(5, COPY_TO));
+    push_instr[6] = vector_op(COPY_PC, ALU_THR, LOAD_ONE, COPY_LENGTH, '0);
+    for (int i = 0; i < 7; i++) push_earliest[i] = 0;
+    push_count        = 4;
+    cex_fault_cycle   = NEVER;
+    cex_last_read     = NEVER;
+    cex_reads_sent    = 0;
+    cex_reads_dropped = 0;
+    cex_faulted_from  = NEVER;
+    cex_cleared_from  = NEVER;
+    cex_clear_cycle   = NEVER;
+    cex_watch         = 1'b1;
+
+    @(negedge clk);
+    rst_n   = 1'b1;
+    running = 1'b1;
+
+    // CLEAR and the claim in the first cycle with the fault visible
+    while (vq.faulted !== 1'b1 && cycle < 200) @(negedge clk);
+    cex_clear_cycle  = cycle;
+    regs.req         = 1'b1;
+    regs.we          = 1'b1;
+    regs.addr        = VALU_BASE | REG_AW'(VSEQ_CTRL);
+    regs.wdata       = XLEN'(1) << VSEQ_CTRL_CLEAR;
+    u_banks.owned[2] = 1'b1;
+    push_count       = 7;
+    @(negedge clk);
+    regs.req = 1'b0;
+    regs.we  = 1'b0;
+
+    while (cycle < cex_clear_cycle + 100) @(posedge clk);
+    running   = 1'b0;
+    cex_watch = 1'b0;
+
+    // Fault and CLEAR timing
+    clear_due = cex_last_read + BANK_READ_LATENCY + 1;
+    if (cex_clear_cycle + 1 > clear_due) clear_due = cex_clear_cycle + 1;
+    if (cex_fault_cycle == NEVER || cex_faulted_from != cex_fault_cycle + 1) begin
+      $error("vseq_cex_1: refusal in cycle %0d, fault visible from %0d", cex_fault_cycle,
+             cex_faulted_from);
+      errors++;
+    end
+    if (cex_last_read != cex_fault_cycle) begin
+      $error("vseq_cex_1: last read presented in cycle %0d, expected the fault cycle %0d",
+             cex_last_read, cex_fault_cycle);
+      errors++;
+    end
+    if (cex_clear_cycle != cex_faulted_from) begin
+      $error("vseq_cex_1: CLEAR written in cycle %0d, fault visible from %0d", cex_clear_cycle,
+             cex_faulted_from);
+      errors++;
+    end
+    if (cex_cleared_from != clear_due) begin
+      $error("vseq_cex_1: fault cleared from cycle %0d, expected %0d (reads presented up to %0d)",
+             cex_cleared_from, clear_due, cex_last_read);
+      errors++;
+    end
+    if (cex_reads_dropped == 0 || cex_reads_dropped != cex_reads_sent) begin
+      $error("vseq_cex_1: %0d A reads returned while faulted, %0d presented by the fault",
+             cex_reads_dropped, cex_reads_sent);
+      errors++;
+    end
+    if (irq_count != 1) begin
+      $error("vseq_cex_1: %0d fault interrupts, expected 1", irq_count);
+      errors++;
+    end
+    if (push_index != 7) begin
+      $error("vseq_cex_1: %0d of 7 instructions pushed", push_index);
+      errors++;
+    end
+
+    // Only the copy retires, and it holds bank 2 data alone
+    if (seen_count != 1 || seen_pc[0] != COPY_PC) begin
+      $error("vseq_cex_1: %0d retires, first pc %0h, expected the copy at %0h", seen_count,
+             seen_pc[0], COPY_PC);
+      errors++;
+    end
+    mismatches = 0;
+    for (int unsigned w = 0; w < WORDS; w++) begin
+      if (u_banks.mem[w] !== expected[w]) begin
+        if (mismatches < 8) begin
+          $error("vseq_cex_1: bank %0d offset %0d holds %08h, expected %08h", w / BANK_SAMPLES,
+                 w % BANK_SAMPLES, u_banks.mem[w], expected[w]);
+        end
+        mismatches++;
+      end
+    end
+    errors += (mismatches != 0);
+    if (u_banks.step_errors != 0) begin
+      errors++;
+      u_banks.step_errors = 0;
+    end
+    check_reg(VSEQ_STATUS, '0, "vseq_cex_1");
+    check_reg(VSEQ_RETIRED, 32'd1, "vseq_cex_1");
+
+    $display("%-16s %s (fault in cycle %0d, reads up to %0d, CLEAR in %0d, cleared from %0d)",
+             "vseq_cex_1", (errors == errors_before) ? "pass" : "FAIL", cex_fault_cycle,
+             cex_last_read, cex_clear_cycle, cex_cleared_from);
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
   initial begin
     string dir;
     string name;
+    string test;
     int    list;
     int    cases;
 
@@ -368,19 +574,27 @@ module mbp_alu_cluster_tb;
     force_push = 1'b0;
     push_count = 0;
     push_index = 0;
-    if (!$value$plusargs("cases=%s", dir)) dir = "cases";
-    list = $fopen({dir, "/cases.txt"}, "r");
-    if (list == 0) begin
-      $fatal(1, "TEST FAILED: cannot open %s/cases.txt", dir);
-    end
     cases = 0;
-    while ($fscanf(
-        list, "%s", name
-    ) == 1) begin
-      run_case(dir, name);
+    if (!$value$plusargs("test=%s", test)) test = "cases";
+    if (test == "vseq_cex_1") begin
+      run_vseq_cex_1();
       cases++;
+    end else if (test == "cases") begin
+      if (!$value$plusargs("cases=%s", dir)) dir = "cases";
+      list = $fopen({dir, "/cases.txt"}, "r");
+      if (list == 0) begin
+        $fatal(1, "TEST FAILED: cannot open %s/cases.txt", dir);
+      end
+      while ($fscanf(
+          list, "%s", name
+      ) == 1) begin
+        run_case(dir, name);
+        cases++;
+      end
+      $fclose(list);
+    end else begin
+      $fatal(1, "TEST FAILED: unknown test %s", test);
     end
-    $fclose(list);
 
     check_reg_err(12'h014);
     check_reg_err(12'h002);
