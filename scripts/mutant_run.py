@@ -13,6 +13,7 @@ from pathlib import Path
 
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
 WAIVED = "waived:"
+PROVED = "proved:"
 MAX_WAIVED = 2
 SKIPPED_IN_COPY = {".git", "build"}
 
@@ -148,7 +149,7 @@ def main():
 
     # Each test must pass on the design as it is, or a kill means nothing
     baseline = {}
-    for test in sorted({row["test"] for row in selected if row["test"] and not row["test"].startswith(WAIVED)}):
+    for test in sorted({row["test"] for row in selected if row["test"] and not row["test"].startswith((WAIVED, PROVED))}):
         folder = build_dir / "baseline" / test
         folder.mkdir(parents=True, exist_ok=True)
         baseline[test] = run_test(root, test, args.list, folder) == {"pass"}
@@ -160,6 +161,22 @@ def main():
             outcomes.append((row, "waived", row["test"][len(WAIVED) :].strip()))
         elif not row["test"]:
             outcomes.append((row, "no test", "the row names no test that catches it"))
+        elif row["test"].startswith(PROVED):
+            # An equivalence proof runs on the mutated copy instead of a test
+            command = row["test"][len(PROVED) :].strip()
+            folder = build_dir / row["id"]
+            tree = folder / "tree"
+            copy_tree(root, tree, skipped)
+            try:
+                apply(row, tree)
+            except LookupError as error:
+                outcomes.append((row, "line gone", str(error)))
+            else:
+                with open(folder / "proof.log", "w", encoding="utf-8") as log:
+                    result = subprocess.run(
+                        f"{command} {tree} {folder / 'proof'}", shell=True, cwd=root, stdout=log, stderr=subprocess.STDOUT
+                    )
+                outcomes.append((row, "proved" if result.returncode == 0 else "not proved", command))
         elif not baseline[row["test"]]:
             outcomes.append((row, "baseline fails", f"{row['test']} fails without the mutant"))
         else:
@@ -180,7 +197,7 @@ def main():
         counts[outcome] = counts.get(outcome, 0) + 1
     print()
     print("mutants: " + ", ".join(f"{number} {outcome}" for outcome, number in sorted(counts.items())))
-    accepted = counts.get("killed", 0) + counts.get("waived", 0)
+    accepted = counts.get("killed", 0) + counts.get("waived", 0) + counts.get("proved", 0)
     print(f"mutants: {accepted} passed, {len(outcomes) - accepted} failed")
     return 0 if accepted == len(outcomes) else 1
 
