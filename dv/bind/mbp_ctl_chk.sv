@@ -33,6 +33,27 @@ module mbp_ctl_chk
     input logic [XLEN-1:0] wb_pc_i,
     input logic            itcm_req_i,
 
+    // Operand forwarding
+    input logic            ex_mul_i,
+    input logic [     4:0] ex_rs1_addr_i,
+    input logic [     4:0] ex_rs2_addr_i,
+    input logic [XLEN-1:0] ex_rs1_reg_i,
+    input logic [XLEN-1:0] ex_rs2_reg_i,
+    input logic            mem_we_i,
+    input logic [     4:0] mem_rd_i,
+    input logic [XLEN-1:0] mem_result_i,
+    input logic            wb_we_i,
+    input logic [     4:0] wb_rd_i,
+    input logic [XLEN-1:0] wb_data_i,
+    input logic [XLEN-1:0] rs1_value_i,
+    input logic [XLEN-1:0] rs2_value_i,
+    input logic [XLEN-1:0] mul_a_i,
+    input logic [XLEN-1:0] mul_b_i,
+
+    // Counters
+    input logic retire_i,
+    input logic minstret_skip_i,
+
     // Divider
     input logic div_start_i,
     input logic div_busy_i,
@@ -127,6 +148,49 @@ module mbp_ctl_chk
 
   a_regbus_word :
   assert property (@(posedge clk_i) disable iff (!rst_ni) regbus_req_i |-> regbus_addr_i[1:0] == 2'b00);
+
+  // ==========================================================================
+  // Operand forwarding
+  // ==========================================================================
+
+  // The registered forward selects must give what the stage compares give.
+  // Case equality, because an operand read from a register never written is X.
+  logic [XLEN-1:0] rs1_expected;
+  logic [XLEN-1:0] rs2_expected;
+
+  always_comb begin
+    rs1_expected = ex_rs1_reg_i;
+    if (mem_valid_i && mem_we_i && mem_rd_i == ex_rs1_addr_i) begin
+      rs1_expected = mem_result_i;
+    end else if (wb_valid_i && wb_we_i && wb_rd_i == ex_rs1_addr_i) begin
+      rs1_expected = wb_data_i;
+    end
+
+    rs2_expected = ex_rs2_reg_i;
+    if (mem_valid_i && mem_we_i && mem_rd_i == ex_rs2_addr_i) begin
+      rs2_expected = mem_result_i;
+    end else if (wb_valid_i && wb_we_i && wb_rd_i == ex_rs2_addr_i) begin
+      rs2_expected = wb_data_i;
+    end
+  end
+
+  a_forward_rs1 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i |-> rs1_value_i === rs1_expected);
+
+  a_forward_rs2 :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i |-> rs2_value_i === rs2_expected);
+
+  a_forward_mul :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex_valid_i && ex_mul_i |-> mul_a_i === rs1_value_i && mul_b_i === rs2_value_i);
+
+  // ==========================================================================
+  // Counters
+  // ==========================================================================
+
+  // A minstret write skips one retire, which must be its own in the next cycle
+  a_minstret_skip :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) minstret_skip_i |-> retire_i);
 
   // ==========================================================================
   // Wait and jobs

@@ -39,7 +39,12 @@ module mbp_ctl
   // Fetch
   logic                                      boot_q;
   logic                                      redirect;
+  logic                                      early_redirect;
+  logic     [       XLEN-1:0]                early_redirect_pc;
+  // Read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic     [       XLEN-1:0]                redirect_pc;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                      fetch_flush;
   logic                                      itcm_req;
   logic     [   ITCM_WAW-1:0]                itcm_addr;
@@ -83,6 +88,15 @@ module mbp_ctl
   logic     [       XLEN-1:0]                ex_target_q;
   logic     [       XLEN-1:0]                ex_link_q;
 
+  logic     [            1:0][          4:0] src_next;
+  logic     [            1:0]                mem_hit;
+  logic     [            1:0]                wb_hit;
+  logic     [            1:0][    FWD_W-1:0] fwd_q;
+  logic     [            1:0][    FWD_W-1:0] fwd_mul_q;
+  logic                                      mul_next;
+  logic     [            1:0][     XLEN-1:0] mul_operand;
+  logic     [            1:0][     XLEN-1:0] ex_operand;
+  logic     [            1:0][     XLEN-1:0] operand;
   logic     [       XLEN-1:0]                rs1_value;
   logic     [       XLEN-1:0]                rs2_value;
   logic     [       XLEN-1:0]                alu_a;
@@ -178,9 +192,6 @@ module mbp_ctl
   logic                                      wb_we_q;
   logic     [       XLEN-1:0]                wb_result_q;
   logic                                      wb_load_q;
-  logic                                      wb_regs_q;
-  logic     [            2:0]                wb_funct3_q;
-  logic     [            1:0]                wb_offset_q;
   logic     [       XLEN-1:0]                wb_load_data;
   logic     [       XLEN-1:0]                wb_data;
 
@@ -203,25 +214,27 @@ module mbp_ctl
   end
 
   always_comb begin
-    if (mem_trap) begin
-      redirect_pc = mtvec;
-    end else if (ex_redirect) begin
-      redirect_pc = ex_redirect_pc;
+    if (ex_redirect) begin
+      early_redirect_pc = ex_redirect_pc;
     end else if (job_take) begin
-      redirect_pc = {{(XLEN - ITCM_AW) {1'b0}}, job.entry[ITCM_AW-1:2], 2'b00};
+      early_redirect_pc = {{(XLEN - ITCM_AW) {1'b0}}, job.entry[ITCM_AW-1:2], 2'b00};
     end else begin
-      redirect_pc = '0;
+      early_redirect_pc = '0;
     end
   end
 
-  assign redirect    = mem_trap || ex_redirect || job_take || boot_q;
+  assign early_redirect = ex_redirect || job_take || boot_q;
+  assign redirect    = mem_trap || early_redirect;
+  assign redirect_pc = mem_trap ? mtvec : early_redirect_pc;
   assign fetch_flush = wfi_enter;
 
   mbp_ctl_fetch u_fetch (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .redirect_i     (redirect),
-      .redirect_pc_i  (redirect_pc),
+      .trap_i         (mem_trap),
+      .trap_pc_i      (mtvec),
+      .redirect_i     (early_redirect),
+      .redirect_pc_i  (early_redirect_pc),
       .stall_i        (id_hold),
       .flush_i        (fetch_flush),
       .itcm_req_o     (itcm_req),
@@ -333,23 +346,53 @@ module mbp_ctl
   // ==========================================================================
   // Execute: operands and ALU
   // ==========================================================================
-  always_comb begin
-    if (mem_valid_q && mem_we_q && mem_rd_q == ex_decoded_q.rs1) begin
-      rs1_value = mem_result_q;
-    end else if (wb_valid_q && wb_we_q && wb_rd_q == ex_decoded_q.rs1) begin
-      rs1_value = wb_data;
-    end else begin
-      rs1_value = ex_rs1_q;
+  // Forward selects for the instruction in EX next cycle, from the stages
+  // as they will be then. Load data comes straight off the macros and the
+  // register bus in WB, so it enters the operands at the last AND-OR level.
+  assign src_next[0] = ex_hold ? ex_decoded_q.rs1 : id_decoded.rs1;
+  assign src_next[1] = ex_hold ? ex_decoded_q.rs2 : id_decoded.rs2;
+
+  assign ex_operand[0] = ex_rs1_q;
+  assign ex_operand[1] = ex_rs2_q;
+
+  // The multiplier has its own copy of the selects, loaded only for a
+  // multiply, so that its partial products do not load the ALU operands
+  assign mul_next = ex_hold ? ex_decoded_q.is_mul : id_decoded.is_mul;
+
+  for (genvar s = 0; s < 2; s++) begin : g_forward
+    logic [FWD_W-1:0] pick;
+
+    assign mem_hit[s] = ex_ok && !irq_wake && ex_decoded_q.writes_rd && ex_decoded_q.rd == src_next[s];
+    assign wb_hit[s] = mem_retire && mem_we_q && mem_rd_q == src_next[s];
+
+    assign pick[FWD_NONE] = !mem_hit[s] && !wb_hit[s];
+    assign pick[FWD_MEM] = mem_hit[s];
+    assign pick[FWD_RESULT] = !mem_hit[s] && wb_hit[s] && !mem_load_q;
+    assign pick[FWD_LOAD] = !mem_hit[s] && wb_hit[s] && mem_load_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        fwd_q[s]     <= FWD_W'(1) << FWD_NONE;
+        fwd_mul_q[s] <= FWD_W'(1) << FWD_NONE;
+      end else begin
+        fwd_q[s] <= pick;
+        if (mul_next) begin
+          fwd_mul_q[s] <= pick;
+        end
+      end
     end
 
-    if (mem_valid_q && mem_we_q && mem_rd_q == ex_decoded_q.rs2) begin
-      rs2_value = mem_result_q;
-    end else if (wb_valid_q && wb_we_q && wb_rd_q == ex_decoded_q.rs2) begin
-      rs2_value = wb_data;
-    end else begin
-      rs2_value = ex_rs2_q;
-    end
+    assign operand[s] = ({XLEN{fwd_q[s][FWD_NONE]}} & ex_operand[s]) |
+        ({XLEN{fwd_q[s][FWD_MEM]}} & mem_result_q) | ({XLEN{fwd_q[s][FWD_RESULT]}} & wb_result_q) |
+        ({XLEN{fwd_q[s][FWD_LOAD]}} & wb_load_data);
+    assign mul_operand[s] = ({XLEN{fwd_mul_q[s][FWD_NONE]}} & ex_operand[s]) |
+        ({XLEN{fwd_mul_q[s][FWD_MEM]}} & mem_result_q) |
+        ({XLEN{fwd_mul_q[s][FWD_RESULT]}} & wb_result_q) |
+        ({XLEN{fwd_mul_q[s][FWD_LOAD]}} & wb_load_data);
   end
+
+  assign rs1_value = operand[0];
+  assign rs2_value = operand[1];
 
   always_comb begin
     unique case (ex_decoded_q.opa)
@@ -372,7 +415,7 @@ module mbp_ctl
       .branch_taken_o (branch_taken)
   );
 
-  assign ex_addr = rs1_value + ex_decoded_q.imm;
+  assign ex_addr = XLEN'(prefix_add(ADD_W'(rs1_value), ADD_W'(ex_decoded_q.imm), 1'b0));
   assign jump_target = ex_decoded_q.is_jalr ? {ex_addr[XLEN-1:1], 1'b0} : ex_target_q;
   assign jump        = ex_decoded_q.is_jal || ex_decoded_q.is_jalr || (ex_decoded_q.is_branch && branch_taken);
 
@@ -383,8 +426,8 @@ module mbp_ctl
       .clk_i    (clk_i),
       .advance_i(ex_ok && ex_decoded_q.is_mul),
       .kind_i   (ex_decoded_q.funct3[1:0]),
-      .a_i      (rs1_value),
-      .b_i      (rs2_value),
+      .a_i      (mul_operand[0]),
+      .b_i      (mul_operand[1]),
       .product_o(mul_product)
   );
 
@@ -417,9 +460,11 @@ module mbp_ctl
       .regs_o         (lsu_regs),
       .strobe_o       (lsu_strobe),
       .wdata_o        (lsu_wdata),
-      .wb_funct3_i    (wb_funct3_q),
-      .wb_offset_i    (wb_offset_q),
-      .wb_regs_i      (wb_regs_q),
+      .clk_i          (clk_i),
+      .mem_load_i     (mem_load_q),
+      .mem_regs_i     (mem_regs_q),
+      .mem_funct3_i   (mem_funct3_q),
+      .mem_offset_i   (mem_addr_q[1:0]),
       .wb_dtcm_rdata_i(dtcm_rdata),
       .wb_regs_rdata_i(regbus.rdata),
       .wb_load_data_o (wb_load_data)
@@ -517,7 +562,7 @@ module mbp_ctl
   mbp_ctl_csr u_csr (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .access_i     (ex_ok && ex_decoded_q.is_csr),
+      .access_i     (ex_valid_q && ex_decoded_q.is_csr && !irq_due && !ex_exception),
       .write_i      (ex_decoded_q.csr_write),
       .addr_i       (ex_instr_q[31:20]),
       .op_i         (ex_decoded_q.funct3[1:0]),
@@ -667,9 +712,6 @@ module mbp_ctl
     wb_we_q     <= mem_we_q;
     wb_result_q <= mem_mul_q ? mul_product : mem_result_q;
     wb_load_q   <= mem_load_q;
-    wb_regs_q   <= mem_regs_q;
-    wb_funct3_q <= mem_funct3_q;
-    wb_offset_q <= mem_addr_q[1:0];
   end
 
   assign wb_data  = wb_load_q ? wb_load_data : wb_result_q;

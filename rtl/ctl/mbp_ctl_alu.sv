@@ -17,32 +17,71 @@ module mbp_ctl_alu
     output logic            branch_taken_o
 );
 
-  logic [4:0] shamt;
-  logic       equal;
-  logic       less_signed;
-  logic       less_unsigned;
+  logic [     4:0] shamt;
+  logic            shift_left;
+  logic            shift_fill;
+  logic [XLEN-1:0] shift_in;
+  logic [XLEN-1:0] shifted;
+  logic [XLEN-1:0] shift_out;
+  logic            subtract;
+  logic [XLEN-1:0] addend;
+  logic [XLEN-1:0] rs2_inverse;
+  logic [  XLEN:0] sum;
+  logic            carry;
+  logic            below_signed;
+  logic            below_unsigned;
+  // Only the carry of the branch compare is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  XLEN:0] difference;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            equal;
+  logic            less_signed;
+  logic            less_unsigned;
 
   assign shamt = b_i[4:0];
 
+  // One right shifter serves all three shifts, so each shift amount bit
+  // drives one row of muxes. A left shift reverses the word on both sides.
+  assign shift_left = (op_i == OP_SLL);
+  assign shift_fill = (op_i == OP_SRA) && a_i[XLEN-1];
+
+  for (genvar i = 0; i < XLEN; i++) begin : g_reverse
+    assign shift_in[i]  = shift_left ? a_i[XLEN-1-i] : a_i[i];
+    assign shift_out[i] = shift_left ? shifted[XLEN-1-i] : shifted[i];
+  end
+
+  assign shifted = XLEN'($unsigned($signed({shift_fill, shift_in}) >>> shamt));
+
+  // One adder for add, subtract and set-less-than. Without a borrow the
+  // carry-out is set, and operands of unlike sign compare by the sign of a.
+  assign subtract = (op_i == OP_SUB) || (op_i == OP_SLT) || (op_i == OP_SLTU);
+  assign addend = subtract ? ~b_i : b_i;
+  assign sum = (XLEN + 1)'(prefix_add(ADD_W'(a_i), ADD_W'(addend), subtract));
+  assign carry = sum[XLEN];
+  assign below_unsigned = !carry;
+  assign below_signed = (a_i[XLEN-1] != b_i[XLEN-1]) ? a_i[XLEN-1] : !carry;
+
   always_comb begin
     unique case (op_i)
-      OP_SUB:  result_o = a_i - b_i;
-      OP_SLL:  result_o = a_i << shamt;
-      OP_SLT:  result_o = {31'd0, $signed(a_i) < $signed(b_i)};
-      OP_SLTU: result_o = {31'd0, a_i < b_i};
+      OP_SUB:  result_o = sum[XLEN-1:0];
+      OP_SLL:  result_o = shift_out;
+      OP_SLT:  result_o = {31'd0, below_signed};
+      OP_SLTU: result_o = {31'd0, below_unsigned};
       OP_XOR:  result_o = a_i ^ b_i;
-      OP_SRL:  result_o = a_i >> shamt;
-      OP_SRA:  result_o = $unsigned($signed(a_i) >>> shamt);
+      OP_SRL:  result_o = shift_out;
+      OP_SRA:  result_o = shift_out;
       OP_OR:   result_o = a_i | b_i;
       OP_AND:  result_o = a_i & b_i;
-      default: result_o = a_i + b_i;
+      default: result_o = sum[XLEN-1:0];
     endcase
   end
 
   // Branch condition
+  assign rs2_inverse   = ~rs2_i;
+  assign difference    = (XLEN + 1)'(prefix_add(ADD_W'(rs1_i), ADD_W'(rs2_inverse), 1'b1));
   assign equal         = (rs1_i == rs2_i);
-  assign less_signed   = $signed(rs1_i) < $signed(rs2_i);
-  assign less_unsigned = rs1_i < rs2_i;
+  assign less_unsigned = !difference[XLEN];
+  assign less_signed   = (rs1_i[XLEN-1] != rs2_i[XLEN-1]) ? rs1_i[XLEN-1] : !difference[XLEN];
 
   always_comb begin
     unique case (branch_funct3_i)

@@ -57,12 +57,16 @@ module mbp_ctl_csr
   logic [XLEN-1:0] mtval_q;
   logic [    63:0] mcycle_q;
   logic [    63:0] minstret_q;
+  logic            minstret_skip_q;
 
   logic [    63:0] minstret_seen;
   logic [XLEN-1:0] mstatus;
   logic [XLEN-1:0] mip;
   logic [XLEN-1:0] wdata;
+  logic            we_early;
   logic            we;
+  logic [    63:0] mcycle_step;
+  logic [    63:0] mcycle_written;
   logic            due_alu;
   logic            due_mac;
   logic            due_ext;
@@ -72,7 +76,7 @@ module mbp_ctl_csr
   // ==========================================================================
 
   // Instructions older than the reader and still in MEM count as retired
-  assign minstret_seen = minstret_q + {63'd0, mem_pending_i};
+  assign minstret_seen = 64'(prefix_add(minstret_q, 64'd0, mem_pending_i && !minstret_skip_q));
 
   assign mstatus       = MSTATUS_MPP | (XLEN'(mpie_q) << MSTATUS_MPIE) | (XLEN'(mie_bit_q) << MSTATUS_MIE);
   assign mip           = (XLEN'(irq_ext_i) << MIE_MEIE) | (XLEN'(alu_faulted_i) << MIE_ALU_FAULT) |
@@ -114,9 +118,11 @@ module mbp_ctl_csr
     endcase
   end
 
-  assign we      = access_i && write_i;
-  assign we_o    = we;
-  assign wdata_o = wdata;
+  // access_i does not wait for a trap in MEM, which cancels the write here
+  assign we_early = access_i && write_i;
+  assign we       = we_early && !trap_i;
+  assign we_o     = we;
+  assign wdata_o  = wdata;
 
   // ==========================================================================
   // Registers
@@ -157,27 +163,38 @@ module mbp_ctl_csr
     end
   end
 
-  // Counters. A write to minstret stores one less, because the writing
-  // instruction still counts itself when it leaves MEM.
+  // Counters. The trap in MEM comes late, so it picks the cycle count last.
+  assign mcycle_step = 64'(prefix_add(mcycle_q, 64'd0, 1'b1));
+
+  always_comb begin
+    mcycle_written = mcycle_step;
+    if (we_early && addr_i == CSR_MCYCLE) begin
+      mcycle_written = {mcycle_q[63:XLEN], wdata};
+    end else if (we_early && addr_i == CSR_MCYCLEH) begin
+      mcycle_written = {wdata, mcycle_q[XLEN-1:0]};
+    end
+  end
+
+  // A write to minstret stores the value as written and skips the
+  // retire of the writing instruction in the next cycle, so no decrement
+  // follows the 64-bit add of minstret_seen.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      mcycle_q   <= '0;
-      minstret_q <= '0;
+      mcycle_q        <= '0;
+      minstret_q      <= '0;
+      minstret_skip_q <= 1'b0;
     end else begin
-      if (we && addr_i == CSR_MCYCLE) begin
-        mcycle_q <= {mcycle_q[63:XLEN], wdata};
-      end else if (we && addr_i == CSR_MCYCLEH) begin
-        mcycle_q <= {wdata, mcycle_q[XLEN-1:0]};
-      end else begin
-        mcycle_q <= mcycle_q + 64'd1;
-      end
+      mcycle_q <= trap_i ? mcycle_step : mcycle_written;
 
+      minstret_skip_q <= 1'b0;
       if (we && addr_i == CSR_MINSTRET) begin
-        minstret_q <= {minstret_seen[63:XLEN], wdata} - 64'd1;
+        minstret_q      <= {minstret_seen[63:XLEN], wdata};
+        minstret_skip_q <= 1'b1;
       end else if (we && addr_i == CSR_MINSTRETH) begin
-        minstret_q <= {wdata, minstret_seen[XLEN-1:0]} - 64'd1;
-      end else if (retire_i) begin
-        minstret_q <= minstret_q + 64'd1;
+        minstret_q      <= {wdata, minstret_seen[XLEN-1:0]};
+        minstret_skip_q <= 1'b1;
+      end else if (retire_i && !minstret_skip_q) begin
+        minstret_q <= 64'(prefix_add(minstret_q, 64'd0, 1'b1));
       end
     end
   end

@@ -36,8 +36,17 @@ module mbp_ctl_div
   logic [       XLEN-1:0] b_magnitude;
 
   logic [         XLEN:0] shifted;
+  logic [         XLEN:0] divisor_inverse;
   logic [         XLEN:0] difference;
   logic                   iterate;
+  logic [       XLEN-1:0] result;
+  logic                   negate_result;
+
+  function automatic logic [XLEN-1:0] negate(input logic [XLEN-1:0] value);
+    logic [XLEN-1:0] inverse;
+    inverse = ~value;
+    return XLEN'(prefix_add(ADD_W'(inverse), '0, 1'b1));
+  endfunction
 
   // ==========================================================================
   // Operand set-up, first cycle
@@ -47,15 +56,16 @@ module mbp_ctl_div
   assign is_signed   = !kind_i[0];
   assign a_negative  = is_signed && a_i[XLEN-1];
   assign b_negative  = is_signed && b_i[XLEN-1];
-  assign a_magnitude = a_negative ? -a_i : a_i;
-  assign b_magnitude = b_negative ? -b_i : b_i;
+  assign a_magnitude = a_negative ? negate(a_i) : a_i;
+  assign b_magnitude = b_negative ? negate(b_i) : b_i;
 
   // ==========================================================================
   // Restoring step
   // ==========================================================================
   assign iterate    = (count_q != '0) && (count_q != LAST_COUNT);
   assign shifted    = {remainder_q, quotient_q[XLEN-1]};
-  assign difference = shifted - {1'b0, divisor_q};
+  assign divisor_inverse = ~{1'b0, divisor_q};
+  assign difference = (XLEN + 1)'(prefix_add(ADD_W'(shifted), ADD_W'(divisor_inverse), 1'b1));
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -69,8 +79,10 @@ module mbp_ctl_div
     end
   end
 
+  // The operands are taken in every idle cycle, so the start decision,
+  // which waits for a trap in MEM, drives the counter alone
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
+    if (count_q == '0) begin
       remainder_q        <= '0;
       quotient_q         <= a_magnitude;
       divisor_q          <= b_magnitude;
@@ -91,15 +103,11 @@ module mbp_ctl_div
   // ==========================================================================
   // Result, last cycle
   // ==========================================================================
-  assign busy_o = (count_q != '0);
-  assign last_o = (count_q == LAST_COUNT);
+  assign busy_o        = (count_q != '0);
+  assign last_o        = (count_q == LAST_COUNT);
 
-  always_comb begin
-    if (want_remainder_q) begin
-      result_o = negate_remainder_q ? -remainder_q : remainder_q;
-    end else begin
-      result_o = negate_quotient_q ? -quotient_q : quotient_q;
-    end
-  end
+  assign result        = want_remainder_q ? remainder_q : quotient_q;
+  assign negate_result = want_remainder_q ? negate_remainder_q : negate_quotient_q;
+  assign result_o      = negate_result ? negate(result) : result;
 
 endmodule

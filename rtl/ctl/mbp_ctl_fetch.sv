@@ -10,6 +10,8 @@ module mbp_ctl_fetch
     input logic rst_ni,
 
     // Pipeline control
+    input logic            trap_i,
+    input logic [XLEN-1:0] trap_pc_i,
     input logic            redirect_i,
     input logic [XLEN-1:0] redirect_pc_i,
     input logic            stall_i,
@@ -46,6 +48,8 @@ module mbp_ctl_fetch
   logic [NUM_HWLOOPS-1:0][     XLEN-1:0] count_q;
   logic [NUM_HWLOOPS-1:0][     XLEN-1:0] count_next;
   logic [NUM_HWLOOPS-1:0][     XLEN-1:0] ahead_q;
+  logic [NUM_HWLOOPS-1:0]                resync_q;
+  logic [NUM_HWLOOPS-1:0][     XLEN-1:0] ahead;
 
   logic [NUM_HWLOOPS-1:0]                write_start;
   logic [NUM_HWLOOPS-1:0]                write_end;
@@ -58,20 +62,26 @@ module mbp_ctl_fetch
   logic                                  restore;
   logic [       XLEN-1:0]                seq_pc;
   logic [       XLEN-1:0]                fetch_pc;
+  logic [       XLEN-1:0]                fetch_pc_early;
   logic                                  fetch;
+  logic                                  fetch_early;
 
   // ==========================================================================
   // Loop end check, loop 0 first
   // ==========================================================================
+  // After a redirect, a flush or a count write, the fetch-side count is
+  // taken from count_q in the next cycle and not from count_next, because
+  // count_next has the count update behind the flush decision.
   for (genvar l = 0; l < NUM_HWLOOPS; l++) begin : g_hit
+    assign ahead[l] = resync_q[l] ? count_q[l] : ahead_q[l];
     assign hit[l] = (if_pc_q[XLEN-1:ITCM_AW] == '0) && (if_pc_q[ITCM_AW-1:2] == end_q[l]) &&
-        (ahead_q[l] != '0);
+        (ahead[l] != '0);
   end
 
   assign step[0] = hit[0];
-  assign take[0] = hit[0] && (ahead_q[0] != XLEN'(1));
+  assign take[0] = hit[0] && (ahead[0] != XLEN'(1));
   assign step[1] = hit[1] && !take[0];
-  assign take[1] = step[1] && (ahead_q[1] != XLEN'(1));
+  assign take[1] = step[1] && (ahead[1] != XLEN'(1));
 
   always_comb begin
     if (take[0]) begin
@@ -86,12 +96,17 @@ module mbp_ctl_fetch
   // ==========================================================================
   // Fetch request
   // ==========================================================================
-  assign advance  = if_valid_q && !stall_i && !redirect_i && !flush_i;
-  assign restore  = redirect_i || flush_i;
-  assign fetch    = redirect_i || advance;
-  assign fetch_pc = redirect_i ? redirect_pc_i : seq_pc;
+  // A trap in MEM is decided late in the cycle, so it picks the address at
+  // the last level, ahead of the other redirects
+  assign advance = if_valid_q && !stall_i && !redirect_i && !flush_i && !trap_i;
+  assign restore = trap_i || redirect_i || flush_i;
+  assign fetch_early = redirect_i || advance;
+  assign fetch_pc_early = redirect_i ? redirect_pc_i : seq_pc;
+  assign fetch = trap_i || fetch_early;
+  assign fetch_pc = trap_i ? trap_pc_i : fetch_pc_early;
 
-  assign itcm_req_o  = fetch && (fetch_pc[XLEN-1:ITCM_AW] == '0);
+  assign itcm_req_o   = trap_i ? (trap_pc_i[XLEN-1:ITCM_AW] == '0) :
+      (fetch_early && fetch_pc_early[XLEN-1:ITCM_AW] == '0);
   assign itcm_addr_o = fetch_pc[ITCM_AW-1:2];
 
   always_ff @(posedge clk_i) begin
@@ -123,26 +138,35 @@ module mbp_ctl_fetch
   assign write_end[1]   = csr_we_i && (csr_addr_i == CSR_LP1_END);
   assign write_count[1] = csr_we_i && (csr_addr_i == CSR_LP1_COUNT);
 
-  // A trap in MEM gives back the count its instruction took in EX
+  // A trap in MEM gives back the count its instruction took in EX. Both
+  // sums are built from count_q alone and picked by one-hot selects, so the
+  // late trap and step decisions do not run ahead of a carry chain.
   for (genvar l = 0; l < NUM_HWLOOPS; l++) begin : g_loop
-    always_comb begin
-      if (write_count[l]) begin
-        count_next[l] = csr_wdata_i;
-      end else if (count_restore_i[l]) begin
-        count_next[l] = count_q[l] + XLEN'(1);
-      end else if (count_step_i[l] && count_q[l] != '0) begin
-        count_next[l] = count_q[l] - XLEN'(1);
-      end else begin
-        count_next[l] = count_q[l];
-      end
-    end
+    logic [XLEN-1:0] count_up;
+    logic [XLEN-1:0] count_down;
+    logic            pick_write;
+    logic            pick_up;
+    logic            pick_down;
+    logic            pick_hold;
+
+    assign count_up = count_q[l] + XLEN'(1);
+    assign count_down = count_q[l] - XLEN'(1);
+
+    assign pick_write = write_count[l];
+    assign pick_up = !write_count[l] && count_restore_i[l];
+    assign pick_down  = !write_count[l] && !count_restore_i[l] && count_step_i[l] && count_q[l] != '0;
+    assign pick_hold = !(pick_write || pick_up || pick_down);
+
+    assign count_next[l] = ({XLEN{pick_write}} & csr_wdata_i) | ({XLEN{pick_up}} & count_up) |
+        ({XLEN{pick_down}} & count_down) | ({XLEN{pick_hold}} & count_q[l]);
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         start_q[l] <= '0;
-        end_q[l]   <= '0;
+        end_q[l] <= '0;
         count_q[l] <= '0;
         ahead_q[l] <= '0;
+        resync_q[l] <= 1'b0;
       end else begin
         if (write_start[l]) begin
           start_q[l] <= csr_wdata_i[ITCM_AW-1:2];
@@ -150,11 +174,10 @@ module mbp_ctl_fetch
         if (write_end[l]) begin
           end_q[l] <= csr_wdata_i[ITCM_AW-1:2];
         end
-        count_q[l] <= count_next[l];
-        if (restore || write_count[l]) begin
-          ahead_q[l] <= count_next[l];
-        end else if (advance && step[l]) begin
-          ahead_q[l] <= ahead_q[l] - XLEN'(1);
+        count_q[l]  <= count_next[l];
+        resync_q[l] <= restore || write_count[l];
+        if (!(restore || write_count[l])) begin
+          ahead_q[l] <= (advance && step[l]) ? ahead[l] - XLEN'(1) : ahead[l];
         end
       end
     end

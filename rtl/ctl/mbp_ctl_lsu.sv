@@ -22,10 +22,14 @@ module mbp_ctl_lsu
     output logic [     3:0] strobe_o,
     output logic [XLEN-1:0] wdata_o,
 
+    // Memory, lane selects for the next cycle
+    input logic       clk_i,
+    input logic       mem_load_i,
+    input logic       mem_regs_i,
+    input logic [2:0] mem_funct3_i,
+    input logic [1:0] mem_offset_i,
+
     // Writeback
-    input  logic [     2:0] wb_funct3_i,
-    input  logic [     1:0] wb_offset_i,
-    input  logic            wb_regs_i,
     input  logic [XLEN-1:0] wb_dtcm_rdata_i,
     input  logic [XLEN-1:0] wb_regs_rdata_i,
     output logic [XLEN-1:0] wb_load_data_o
@@ -35,8 +39,26 @@ module mbp_ctl_lsu
   localparam logic [XLEN-REG_AW-1:0] REG_PAGE = (XLEN - REG_AW)'(REG_BASE >> REG_AW);
 
   logic            access;
+
+  logic            dtcm_load;
+  logic            load_signed;
+  logic [     3:0] byte0_sel;
+  logic [     1:0] byte1_sel;
+  logic            upper_sel;
+  logic            byte1_ext;
+  logic            upper_ext;
+  logic [     3:0] sign_sel;
+
+  logic            regs_q;
+  logic [     3:0] byte0_sel_q;
+  logic [     1:0] byte1_sel_q;
+  logic            upper_sel_q;
+  logic            byte1_ext_q;
+  logic            upper_ext_q;
+  logic [     3:0] sign_sel_q;
   logic [XLEN-1:0] word;
-  logic [    15:0] shifted;
+  logic            sign;
+  logic [     7:0] ext;
 
   // ==========================================================================
   // Address checks
@@ -78,19 +100,72 @@ module mbp_ctl_lsu
   end
 
   // ==========================================================================
-  // Load alignment
+  // Load lane selects, decided in MEM
   // ==========================================================================
-  assign word    = wb_regs_i ? wb_regs_rdata_i : wb_dtcm_rdata_i;
-  assign shifted = 16'(word >> {wb_offset_i, 3'b000});
+
+  // The selects are one-hot and registered, because the load data is
+  // forwarded into EX in the cycle in which it leaves the macros.
+  assign dtcm_load   = mem_load_i && !mem_regs_i;
+  assign load_signed = !mem_funct3_i[2];
 
   always_comb begin
-    unique case (wb_funct3_i)
-      3'b000:  wb_load_data_o = {{24{shifted[7]}}, shifted[7:0]};
-      3'b001:  wb_load_data_o = {{16{shifted[15]}}, shifted[15:0]};
-      3'b100:  wb_load_data_o = {24'd0, shifted[7:0]};
-      3'b101:  wb_load_data_o = {16'd0, shifted[15:0]};
-      default: wb_load_data_o = word;
-    endcase
+    byte0_sel = '0;
+    byte1_sel = '0;
+    upper_sel = 1'b0;
+    byte1_ext = 1'b0;
+    upper_ext = 1'b0;
+    sign_sel  = '0;
+    if (dtcm_load) begin
+      unique case (mem_funct3_i[1:0])
+        SIZE_BYTE: begin
+          byte0_sel[mem_offset_i] = 1'b1;
+          sign_sel[mem_offset_i]  = load_signed;
+          byte1_ext               = 1'b1;
+          upper_ext               = 1'b1;
+        end
+        SIZE_HALF: begin
+          byte0_sel[{mem_offset_i[1], 1'b0}] = 1'b1;
+          byte1_sel[mem_offset_i[1]]         = 1'b1;
+          sign_sel[{mem_offset_i[1], 1'b1}]  = load_signed;
+          upper_ext                          = 1'b1;
+        end
+        default: begin
+          byte0_sel[0] = 1'b1;
+          byte1_sel[0] = 1'b1;
+          upper_sel    = 1'b1;
+        end
+      endcase
+    end
+  end
+
+  // Data path selects only, so no reset
+  always_ff @(posedge clk_i) begin
+    regs_q      <= mem_load_i && mem_regs_i;
+    byte0_sel_q <= byte0_sel;
+    byte1_sel_q <= byte1_sel;
+    upper_sel_q <= upper_sel;
+    byte1_ext_q <= byte1_ext;
+    upper_ext_q <= upper_ext;
+    sign_sel_q  <= sign_sel;
+  end
+
+  // ==========================================================================
+  // Load alignment
+  // ==========================================================================
+
+  // Only word accesses reach the register bus, so its data is not shifted
+  assign word = wb_dtcm_rdata_i;
+  assign sign = |(sign_sel_q &{word[31], word[23], word[15], word[7]});
+  assign ext  = {8{sign}};
+
+  always_comb begin
+    wb_load_data_o = {XLEN{regs_q}} & wb_regs_rdata_i;
+    for (int b = 0; b < 4; b++) begin
+      wb_load_data_o[7:0] |= {8{byte0_sel_q[b]}} & word[8*b+:8];
+    end
+    wb_load_data_o[15:8] |= ({8{byte1_sel_q[0]}} & word[15:8]) | ({8{byte1_sel_q[1]}} & word[31:24]) |
+        ({8{byte1_ext_q}} & ext);
+    wb_load_data_o[31:16] |= ({16{upper_sel_q}} & word[31:16]) | ({16{upper_ext_q}} & {2{ext}});
   end
 
 endmodule

@@ -4,6 +4,7 @@
 
 module mbp_ctl_mul
   import mbp_pkg::*;
+  import mbp_ctl_pkg::*;
 (
     input logic clk_i,
 
@@ -17,62 +18,115 @@ module mbp_ctl_mul
     output logic [XLEN-1:0] product_o
 );
 
-  localparam int unsigned HALF = XLEN / 2;
-  localparam int unsigned PP_W = 2 * (HALF + 1);
+  localparam int unsigned PROD_W = 2 * XLEN;
+  localparam int unsigned ROWS = XLEN + 1;
 
-  logic                     a_signed;
-  logic                     b_signed;
-  logic signed [    HALF:0] a_high;
-  logic signed [    HALF:0] b_high;
-  logic signed [    HALF:0] a_low;
-  logic signed [    HALF:0] b_low;
+  function automatic int unsigned rows_after(input int unsigned levels);
+    int unsigned count;
+    count = ROWS;
+    for (int unsigned l = 0; l < levels; l++) begin
+      count = 2 * (count / 3) + count % 3;
+    end
+    return count;
+  endfunction
 
-  logic signed [  PP_W-1:0] low_low_q;
-  logic signed [  PP_W-1:0] low_high_q;
-  logic signed [  PP_W-1:0] high_low_q;
-  logic signed [  PP_W-1:0] high_high_q;
-  logic                     upper_q;
+  function automatic int unsigned tree_levels();
+    int unsigned levels;
+    levels = 0;
+    for (int unsigned count = ROWS; count > 2; count = 2 * (count / 3) + count % 3) begin
+      levels++;
+    end
+    return levels;
+  endfunction
 
-  logic signed [2*XLEN-1:0] low_low;
-  logic signed [2*XLEN-1:0] low_high;
-  logic signed [2*XLEN-1:0] high_low;
-  logic signed [2*XLEN-1:0] high_high;
-  logic signed [2*XLEN-1:0] sum;
+  localparam int unsigned LEVELS = tree_levels();
+
+  logic                          a_signed;
+  logic                          b_signed;
+  logic                          a_sign;
+  logic                          b_sign;
+  logic [  XLEN-1:0]             sign_row;
+  logic [  ROWS-1:0][PROD_W-1:0] rows;
+
+  logic [PROD_W-1:0]             sum_q;
+  logic [PROD_W-1:0]             carry_q;
+  logic                          upper_q;
+  logic [PROD_W-1:0]             product;
 
   // ==========================================================================
-  // Execute: four 17x17 partial products
+  // Execute: partial products and carry-save tree
   // ==========================================================================
 
   // MUL 00, MULH 01, MULHSU 10, MULHU 11
   assign a_signed = (kind_i != 2'b11);
   assign b_signed = (kind_i == 2'b01);
+  assign a_sign   = a_signed && a_i[XLEN-1];
+  assign b_sign   = b_signed && b_i[XLEN-1];
 
-  assign a_high   = {a_signed && a_i[XLEN-1], a_i[XLEN-1:HALF]};
-  assign b_high   = {b_signed && b_i[XLEN-1], b_i[XLEN-1:HALF]};
-  assign a_low    = {1'b0, a_i[HALF-1:0]};
-  assign b_low    = {1'b0, b_i[HALF-1:0]};
+  // Baugh-Wooley rows of the 33-bit operands. The sign terms are inverted
+  // in place of a sign extension, so no row is wider than 33 bits, and
+  // their correction is the constant 2^33 in row 0. Bits from 2^64 up are
+  // dropped.
+  for (genvar r = 0; r < XLEN; r++) begin : g_row
+    logic [XLEN:0] bits;
+
+    assign bits = {!(a_sign && b_i[r]), a_i & {XLEN{b_i[r]}}};
+
+    if (r == 0) begin : g_first
+      assign rows[r] = PROD_W'(bits) | (PROD_W'(1) << (XLEN + 1));
+    end else begin : g_other
+      assign rows[r] = PROD_W'(bits) << r;
+    end
+  end
+
+  assign sign_row   = ~(a_i &{XLEN{b_sign}});
+  assign rows[XLEN] = PROD_W'(sign_row) << XLEN;
+
+  // Rows are reduced three to two until two are left
+  for (genvar l = 0; l < LEVELS; l++) begin : g_level
+    localparam int unsigned IN = rows_after(l);
+    localparam int unsigned OUT = rows_after(l + 1);
+    localparam int unsigned GROUPS = IN / 3;
+
+    logic [ IN-1:0][PROD_W-1:0] in_rows;
+    logic [OUT-1:0][PROD_W-1:0] out_rows;
+
+    if (l == 0) begin : g_first
+      assign in_rows = rows;
+    end else begin : g_next
+      assign in_rows = g_level[l-1].out_rows;
+    end
+
+    for (genvar g = 0; g < GROUPS; g++) begin : g_csa
+      logic [PROD_W-1:0] x;
+      logic [PROD_W-1:0] y;
+      logic [PROD_W-1:0] z;
+
+      assign x               = in_rows[3*g];
+      assign y               = in_rows[3*g+1];
+      assign z               = in_rows[3*g+2];
+      assign out_rows[2*g]   = x ^ y ^ z;
+      assign out_rows[2*g+1] = ((x & y) | (x & z) | (y & z)) << 1;
+    end
+
+    for (genvar r = 0; r < IN % 3; r++) begin : g_pass
+      assign out_rows[2*GROUPS+r] = in_rows[3*GROUPS+r];
+    end
+  end
 
   // Data path flops only, so no reset
   always_ff @(posedge clk_i) begin
     if (advance_i) begin
-      low_low_q   <= a_low * b_low;
-      low_high_q  <= a_low * b_high;
-      high_low_q  <= a_high * b_low;
-      high_high_q <= a_high * b_high;
-      upper_q     <= (kind_i != 2'b00);
+      sum_q   <= g_level[LEVELS-1].out_rows[0];
+      carry_q <= g_level[LEVELS-1].out_rows[1];
+      upper_q <= (kind_i != 2'b00);
     end
   end
 
   // ==========================================================================
-  // Memory: sum and select
+  // Memory: final add and select
   // ==========================================================================
-  assign low_low = {{(2 * XLEN - PP_W) {low_low_q[PP_W-1]}}, low_low_q};
-  assign low_high = {{(2 * XLEN - PP_W) {low_high_q[PP_W-1]}}, low_high_q};
-  assign high_low = {{(2 * XLEN - PP_W) {high_low_q[PP_W-1]}}, high_low_q};
-  assign high_high = {{(2 * XLEN - PP_W) {high_high_q[PP_W-1]}}, high_high_q};
-
-  assign sum = low_low + (low_high <<< HALF) + (high_low <<< HALF) + (high_high <<< XLEN);
-
-  assign product_o = upper_q ? sum[2*XLEN-1:XLEN] : sum[XLEN-1:0];
+  assign product   = PROD_W'(prefix_add(sum_q, carry_q, 1'b0));
+  assign product_o = upper_q ? product[PROD_W-1:XLEN] : product[XLEN-1:0];
 
 endmodule

@@ -116,4 +116,47 @@ package mbp_ctl_pkg;
     endcase
   endfunction
 
+  // ==========================================================================
+  // Operand forward sources, one-hot
+  // ==========================================================================
+  localparam int unsigned FWD_W = 4;
+  localparam int unsigned FWD_NONE = 0;
+  localparam int unsigned FWD_MEM = 1;
+  localparam int unsigned FWD_RESULT = 2;
+  localparam int unsigned FWD_LOAD = 3;
+
+  // ==========================================================================
+  // Adders
+  // ==========================================================================
+  localparam int unsigned ADD_W = 64;
+
+  // Kogge-Stone sum of a, b and a carry-in, with the carry-out in bit 64.
+  // Synthesis builds a plain + as a ripple chain of about 60 ps a bit at the
+  // slow corner, so every adder on a cycle path is written out here.
+  // Narrower adds pass zero-extended operands and the unused top folds away.
+  function automatic logic [ADD_W:0] prefix_add(input logic [ADD_W-1:0] a,
+                                                input logic [ADD_W-1:0] b, input logic carry_in);
+    logic [ADD_W-1:0] propagate;
+    logic [ADD_W-1:0] group_gen;
+    logic [ADD_W-1:0] group_prop;
+    logic [ADD_W-1:0] gen_prev;
+    logic [ADD_W-1:0] prop_prev;
+
+    propagate    = a ^ b;
+    group_gen    = a & b;
+    group_prop   = propagate;
+    group_gen[0] = group_gen[0] | (propagate[0] & carry_in);
+
+    for (int span = 1; span < ADD_W; span = span * 2) begin
+      gen_prev  = group_gen;
+      prop_prev = group_prop;
+      for (int i = span; i < ADD_W; i++) begin
+        group_gen[i]  = gen_prev[i] | (prop_prev[i] & gen_prev[i-span]);
+        group_prop[i] = prop_prev[i] & prop_prev[i-span];
+      end
+    end
+
+    return {group_gen[ADD_W-1], propagate ^ {group_gen[ADD_W-2:0], carry_in}};
+  endfunction
+
 endpackage

@@ -40,39 +40,31 @@ module mbp_regdec
   logic                  page_blocked;
   logic                  absent;
   logic                  err;
-  logic                  read_q;
-  logic                  read_absent_q;
-  logic [PAGE_SEL_W-1:0] page_q;
+  logic [ NUM_PAGES-1:0] read_page_q;
   logic [      XLEN-1:0] rdata;
 
   // Pages padded to the full select range
   localparam int unsigned ALL_PAGES = 2 ** PAGE_SEL_W;
 
-  logic [ALL_PAGES-1:0]           present_all;
-  logic [ALL_PAGES-1:0]           err_all;
-  logic [ALL_PAGES-1:0][XLEN-1:0] rdata_all;
+  logic [ALL_PAGES-1:0] present_all;
+  logic [ALL_PAGES-1:0] err_all;
 
-  assign present_all = ALL_PAGES'(page_present_i);
-  assign err_all     = ALL_PAGES'(page_err_i);
-
-  always_comb begin
-    rdata_all = '0;
-    rdata_all[NUM_PAGES-1:0] = page_rdata_i;
-  end
+  assign present_all  = ALL_PAGES'(page_present_i);
+  assign err_all      = ALL_PAGES'(page_err_i);
 
   // Arbitration
-  assign host_sel = !ctl_bus.req;
-  assign req = ctl_bus.req || host_req_i;
-  assign host_gnt_o = host_req_i && !ctl_bus.req;
+  assign host_sel     = !ctl_bus.req;
+  assign req          = ctl_bus.req || host_req_i;
+  assign host_gnt_o   = host_req_i && !ctl_bus.req;
 
-  assign page_we_o = host_sel ? host_we_i : ctl_bus.we;
-  assign page_host_o = host_sel;
-  assign page_addr_o = host_sel ? host_addr_i : ctl_bus.addr;
+  assign page_we_o    = host_sel ? host_we_i : ctl_bus.we;
+  assign page_host_o  = host_sel;
+  assign page_addr_o  = host_sel ? host_addr_i : ctl_bus.addr;
   assign page_wdata_o = host_sel ? host_wdata_i : ctl_bus.wdata;
 
   // Page decode
-  assign page = page_addr_o[REG_AW-1:PAGE_AW];
-  assign page_known = (32'(page) < NUM_PAGES);
+  assign page         = page_addr_o[REG_AW-1:PAGE_AW];
+  assign page_known   = (32'(page) < NUM_PAGES);
 
   // Pages of the core reset scope refuse the host while the core is in reset
   always_comb begin
@@ -109,23 +101,20 @@ module mbp_regdec
   assign ctl_bus.err = ctl_bus.req && err;
   assign host_err_o  = host_gnt_o && err;
 
-  // Read return
+  // Read return. The page is kept one-hot so that the return is one AND-OR
+  // level, because the controller forwards it into execute in this cycle.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      read_q        <= 1'b0;
-      read_absent_q <= 1'b0;
-      page_q        <= '0;
+      read_page_q <= '0;
     end else begin
-      read_q        <= req && !page_we_o && page_known && !page_blocked;
-      read_absent_q <= absent;
-      page_q        <= page;
+      read_page_q <= page_we_o ? '0 : page_req_o;
     end
   end
 
   always_comb begin
     rdata = '0;
-    if (read_q && !read_absent_q) begin
-      rdata = rdata_all[page_q];
+    for (int p = 0; p < NUM_PAGES; p++) begin
+      rdata |= {XLEN{read_page_q[p]}} & page_rdata_i[p];
     end
   end
 
