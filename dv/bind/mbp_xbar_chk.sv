@@ -18,11 +18,11 @@ module mbp_xbar_chk
     input logic   [ NUM_BANKS-1:0]                own_pending,
     input logic   [NUM_OWNERS-1:0]                own_refused,
     input logic   [ NUM_BANKS-1:0]                bank_req,
-    input logic   [ NUM_BANKS-1:0][NUM_PORTS-1:0] match,
+    input logic   [ NUM_PORTS-1:0]                live,
     input logic   [ NUM_BANKS-1:0][NUM_PORTS-1:0] grant,
     input logic   [ NUM_PORTS-1:0]                in_req_q,
     input logic   [ NUM_PORTS-1:0]                in_open_q,
-    input logic   [ NUM_PORTS-1:0][   BANK_W-1:0] in_bank_q,
+    input logic   [ NUM_PORTS-1:0][NUM_BANKS-1:0] in_select_q,
     input logic   [ NUM_PORTS-1:0]                accept,
     input logic   [ NUM_PORTS-1:0]                in_write_q,
     input logic   [ NUM_PORTS-1:0][          2:0] in_count_q,
@@ -100,10 +100,26 @@ module mbp_xbar_chk
   // ==========================================================================
   // Bank access
   // ==========================================================================
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] match;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        match[b][i] = live[i] && in_select_q[i][b];
+      end
+    end
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     one_grant :
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant[b]))
     else mbp_tb_pkg::note_error($sformatf("%m: bank %0d granted twice", b));
+
+    lowest_port_wins :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        grant[b] == (match[b] & ~(match[b] - NUM_PORTS'(1))))
+    else
+      mbp_tb_pkg::note_error($sformatf("%m: bank %0d not granted to its lowest entering port", b));
 
     // Reported apart from the other checks, so a test can provoke it
     no_collision :
@@ -135,9 +151,15 @@ module mbp_xbar_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
         in_req_q[i]
     ) && (!in_req_q[i] || !$isunknown(
-        {in_open_q[i], in_write_q[i], in_bank_q[i], in_count_q[i]}
+        {in_open_q[i], in_write_q[i], in_select_q[i], in_count_q[i]}
     )))
     else mbp_tb_pkg::note_error($sformatf("%m: port %0d step control unknown", i));
+
+    one_bank :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) in_req_q[i] |-> $onehot(in_select_q[i]))
+    else
+      mbp_tb_pkg::note_error($sformatf(
+                             "%m: port %0d step names %0d banks", i, $countones(in_select_q[i])));
 
     step_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -14,149 +14,205 @@ module mbp_mem_agen
     output logic         [SUBBLOCKS-1:0][OFFSET_W-1:0] offset_o
 );
 
-  // Signed sums cover base + 4 x stride for any 12-bit stride
+  // Sums are exact under the circular rules. A linear stream keeps only the
+  // low 12 bits, which an overflow of the sum leaves intact.
   localparam int unsigned SUM_W = OFFSET_W + 3;
+  localparam int unsigned LANE_W = $clog2(SUBBLOCKS);
   localparam int unsigned REV_W = 16;
 
   typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic [OFFSET_W-1:0] offset_t;
+
+  typedef struct packed {
+    sum_t partial;
+    sum_t carry;
+  } pair_t;
+
+  // Carry-save addition of one more operand. The carry in fills the free
+  // low carry bit, which gives a subtraction its +1 without a carry chain.
+  function automatic pair_t compress(input pair_t pair, input sum_t operand, input logic carry_in);
+    pair_t result;
+    result.partial = pair.partial ^ pair.carry ^ operand;
+    result.carry = ((pair.partial & pair.carry) | (pair.partial & operand) | (pair.carry & operand)) <<< 1;
+    result.carry[0] = carry_in;
+    return result;
+  endfunction
+
+  function automatic sum_t resolve(input pair_t pair);
+    return pair.partial + pair.carry;
+  endfunction
+
+  // Offset of element index of a bit-reversed stream from its start
+  function automatic offset_t reverse_low(input logic [VLEN_W-1:0] index,
+                                          input logic [SPAN_W-1:0] span);
+    logic [REV_W-1:0] wide;
+    logic [REV_W-1:0] reversed;
+    logic [REV_W-1:0] low_mask;
+    wide     = REV_W'(index);
+    reversed = {<<{wide}};
+    low_mask = ~({REV_W{1'b1}} << span);
+    return OFFSET_W'((wide & ~low_mask) | ((reversed >> (5'(REV_W) - 5'(span))) & low_mask));
+  endfunction
 
   // ==========================================================================
   // Stream state
   // ==========================================================================
-  logic   [OFFSET_W-1:0] offset_q;
-  logic   [STRIDE_W-1:0] stride_q;
-  sum_t                  triple_q;
-  amode_e                mode_q;
-  logic   [OFFSET_W-1:0] cbase_q;
-  logic   [  CLEN_W-1:0] cend_q;
-  logic   [  CLEN_W-1:0] clen_q;
-  logic   [  SPAN_W-1:0] span_q;
-  logic   [  VLEN_W-1:0] index_q;
+
+  // window_q holds the elements of the last step and skip_q its count, so
+  // the next step's elements are the window moved on by skip_q. Moving it
+  // at the start of the next step keeps the bank cycle of an opening step
+  // free of a second sum.
+  offset_t [SUBBLOCKS-1:0] window_q;
+  logic    [          2:0] skip_q;
+  amode_e                  mode_q;
+  logic    [ STRIDE_W-1:0] stride_q;
+  offset_t                 cbase_q;
+  logic    [   CLEN_W-1:0] clen_q;
+  offset_t                 origin_q;
+  logic    [   SPAN_W-1:0] span_q;
+  logic    [   VLEN_W-1:0] index_q;
 
   // ==========================================================================
-  // Step operands
+  // Elements of an opening step
   // ==========================================================================
-  logic   [OFFSET_W-1:0] base;
-  sum_t                  stride;
-  sum_t                  triple;
-  amode_e                mode;
-  sum_t                  cbase;
-  sum_t                  cend;
-  sum_t                  clen;
 
-  always_comb begin
-    if (open_i) begin
-      base   = desc_i.offset;
-      stride = SUM_W'($signed(desc_i.stride));
-      mode   = desc_i.mode;
-      cbase  = SUM_W'(desc_i.cbase);
-      cend   = SUM_W'(desc_i.cbase) + SUM_W'(desc_i.clen);
-      clen   = SUM_W'(desc_i.clen);
-    end else begin
-      base   = offset_q;
-      stride = SUM_W'($signed(stride_q));
-      mode   = mode_q;
-      cbase  = SUM_W'(cbase_q);
-      cend   = SUM_W'(cend_q);
-      clen   = SUM_W'(clen_q);
+  // The wrap compares and the turned sum are formed beside the plain sum,
+  // each with one carry chain, because this path ends at the macro address
+  // pins. A circular stream crosses one end of its buffer only, and three
+  // strides stay within one turn of len.
+  offset_t [SUBBLOCKS-1:0] opened;
+  logic                    open_falling;
+  sum_t                    open_stride;
+  sum_t                    open_turn;
+
+  assign open_falling = desc_i.stride[STRIDE_W-1];
+  assign open_stride  = SUM_W'($signed(desc_i.stride));
+  assign open_turn    = SUM_W'(desc_i.clen) ^ {SUM_W{!open_falling}};
+  assign opened[0]    = desc_i.offset;
+
+  for (genvar k = 1; k < SUBBLOCKS; k++) begin : g_open
+    pair_t [              1:0] candidate;
+    sum_t  [              1:0] sum;
+    logic  [              1:0] in_buffer;
+    logic  [       LANE_W-1:0] lane;
+    logic  [OFFSET_W-1:LANE_W] upper;
+
+    // k x stride as shifted copies
+    assign candidate[0] = compress(
+        '{partial: SUM_W'(desc_i.offset), carry: (k == 2) ? '0 : open_stride},
+        (k >= 2) ? open_stride <<< 1 : '0,
+        1'b0
+    );
+    assign candidate[1] = compress(candidate[0], open_turn, !open_falling);
+
+    for (genvar m = 0; m < 2; m++) begin : g_turn
+      sum_t from_cbase;
+
+      assign sum[m] = resolve(candidate[m]);
+      assign from_cbase = resolve(compress(candidate[m], ~SUM_W'(desc_i.cbase), 1'b1));
+      assign in_buffer[m] = !from_cbase[SUM_W-1];
     end
-  end
-
-  assign triple = open_i ? stride + (stride <<< 1) : triple_q;
-
-  // ==========================================================================
-  // Element offsets 1 to 4
-  // ==========================================================================
-  sum_t                increment[1:SUBBLOCKS];
-  logic [OFFSET_W-1:0] element  [1:SUBBLOCKS];
-
-  assign increment[1] = stride;
-  assign increment[2] = stride <<< 1;
-  assign increment[3] = triple;
-  assign increment[4] = stride <<< 2;
-
-  // The circular rules keep 4 x abs(stride) <= len, so one compare and one
-  // correction per element bring the sum back into the buffer.
-  for (genvar k = 1; k <= SUBBLOCKS; k++) begin : g_element
-    sum_t                sum;
-    logic [OFFSET_W-1:0] above;
-    logic [OFFSET_W-1:0] below;
-
-    assign sum   = SUM_W'(base) + increment[k];
-    assign above = OFFSET_W'(sum - clen);
-    assign below = OFFSET_W'(sum + clen);
 
     always_comb begin
-      element[k] = sum[OFFSET_W-1:0];
-      if (mode == AMODE_CIRC) begin
-        if (sum >= cend) begin
-          element[k] = above;
-        end else if (sum < cbase) begin
-          element[k] = below;
-        end
+      upper = sum[0][OFFSET_W-1:LANE_W];
+      if (desc_i.mode == AMODE_CIRC && (open_falling ? !in_buffer[0] : in_buffer[1])) begin
+        upper = sum[1][OFFSET_W-1:LANE_W];
+      end
+    end
+
+    // Base and length are multiples of 4, so a turn keeps the sub-block
+    assign lane      = LANE_W'(desc_i.offset) + LANE_W'(k * desc_i.stride);
+    assign opened[k] = {upper, lane};
+  end
+
+  // ==========================================================================
+  // Elements of a continued step
+  // ==========================================================================
+
+  // Four strides stay within one turn of len
+  offset_t [  SUBBLOCKS-1:0] ahead;
+  offset_t [2*SUBBLOCKS-1:0] reach;
+  offset_t [  SUBBLOCKS-1:0] continued;
+  logic                      falling;
+  sum_t                      step4;
+  sum_t                      turn;
+
+  assign falling = stride_q[STRIDE_W-1];
+  assign step4   = SUM_W'($signed(stride_q)) <<< 2;
+  assign turn    = SUM_W'(clen_q) ^ {SUM_W{!falling}};
+
+  for (genvar k = 0; k < SUBBLOCKS; k++) begin : g_ahead
+    pair_t [1:0] candidate;
+    sum_t  [1:0] sum;
+    logic  [1:0] in_buffer;
+
+    assign candidate[0] = '{partial: SUM_W'(window_q[k]), carry: step4};
+    assign candidate[1] = compress(candidate[0], turn, !falling);
+
+    for (genvar m = 0; m < 2; m++) begin : g_turn
+      sum_t from_cbase;
+
+      assign sum[m] = resolve(candidate[m]);
+      assign from_cbase = resolve(compress(candidate[m], ~SUM_W'(cbase_q), 1'b1));
+      assign in_buffer[m] = !from_cbase[SUM_W-1];
+    end
+
+    always_comb begin
+      ahead[k] = sum[0][OFFSET_W-1:0];
+      if (mode_q == AMODE_CIRC && (falling ? !in_buffer[0] : in_buffer[1])) begin
+        ahead[k] = sum[1][OFFSET_W-1:0];
       end
     end
   end
 
-  // ==========================================================================
-  // Bit-reversed element
-  // ==========================================================================
-  logic [   REV_W-1:0] index_wide;
-  logic [   REV_W-1:0] reversed;
-  logic [   REV_W-1:0] low_mask;
-  logic [OFFSET_W-1:0] rev_offset;
-  logic [OFFSET_W-1:0] element_zero;
+  assign reach = {ahead, window_q};
 
-  assign index_wide = REV_W'(index_q);
-  assign reversed = {<<{index_wide}};
-  assign low_mask = ~({REV_W{1'b1}} << span_q);
-  assign rev_offset = OFFSET_W'((index_wide & ~low_mask)
-                             | ((reversed >> (5'(REV_W) - 5'(span_q))) & low_mask));
-
-  assign element_zero = (!open_i && mode_q == AMODE_BITREV) ? base + rev_offset : base;
-
-  assign offset_o[0] = element_zero;
-  for (genvar k = 1; k < SUBBLOCKS; k++) begin : g_out
-    assign offset_o[k] = element[k];
+  always_comb begin
+    for (int k = 0; k < SUBBLOCKS; k++) begin
+      unique case (skip_q)
+        3'd1:    continued[k] = reach[k+1];
+        3'd2:    continued[k] = reach[k+2];
+        3'd3:    continued[k] = reach[k+3];
+        3'd4:    continued[k] = reach[k+4];
+        default: continued[k] = reach[k];
+      endcase
+    end
+    if (mode_q == AMODE_BITREV) begin
+      continued[0] = origin_q + reverse_low(index_q, span_q);
+    end
   end
+
+  // ==========================================================================
+  // Elements of this step
+  // ==========================================================================
+  offset_t [SUBBLOCKS-1:0] current;
+
+  assign current  = open_i ? opened : continued;
+  assign offset_o = current;
 
   // ==========================================================================
   // Advance
   // ==========================================================================
-  logic [OFFSET_W-1:0] next_offset;
-
-  always_comb begin
-    unique case (count_i)
-      3'd2:    next_offset = element[2];
-      3'd3:    next_offset = element[3];
-      3'd4:    next_offset = element[4];
-      default: next_offset = element[1];
-    endcase
-    if (mode == AMODE_BITREV) begin
-      next_offset = base;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      offset_q <= '0;
-      stride_q <= '0;
-      triple_q <= '0;
+      window_q <= '0;
+      skip_q   <= '0;
       mode_q   <= AMODE_LINEAR;
+      stride_q <= '0;
       cbase_q  <= '0;
-      cend_q   <= '0;
       clen_q   <= '0;
+      origin_q <= '0;
       span_q   <= '0;
       index_q  <= '0;
     end else if (step_i) begin
-      offset_q <= next_offset;
-      triple_q <= triple;
+      window_q <= current;
+      skip_q   <= count_i;
       if (open_i) begin
-        stride_q <= desc_i.stride;
         mode_q   <= desc_i.mode;
+        stride_q <= desc_i.stride;
         cbase_q  <= desc_i.cbase;
-        cend_q   <= CLEN_W'(cend);
         clen_q   <= desc_i.clen;
+        origin_q <= desc_i.offset;
         span_q   <= desc_i.span;
         index_q  <= VLEN_W'(count_i);
       end else begin

@@ -39,6 +39,7 @@ module mbp_mem_bank
   // Element to sub-block routing
   // ==========================================================================
   logic [SUBBLOCKS-1:0]                element_valid;
+  logic [SUBBLOCKS-1:0][SUBBLOCKS-1:0] route;
   logic [SUBBLOCKS-1:0][SUBBLOCKS-1:0] hit;
   logic [SUBBLOCKS-1:0][   SUB_AW-1:0] sub_addr;
   logic [SUBBLOCKS-1:0][ SAMPLE_W-1:0] sub_wdata;
@@ -46,19 +47,19 @@ module mbp_mem_bank
   logic [SUBBLOCKS-1:0]                sub_ce;
 
   for (genvar k = 0; k < SUBBLOCKS; k++) begin : g_valid
-    assign element_valid[k] = req_i && (count_i > 3'(k));
+    assign element_valid[k] = count_i > 3'(k);
   end
 
-  // Elements of one step fall in distinct sub-blocks, so an AND-OR select
-  // is enough.
+  // The request gates only the enables and keeps off the address path
   always_comb begin
     for (int j = 0; j < SUBBLOCKS; j++) begin
       sub_addr[j]  = '0;
       sub_wdata[j] = '0;
       for (int k = 0; k < SUBBLOCKS; k++) begin
-        hit[j][k]    = element_valid[k] && (offset[k][LANE_W-1:0] == LANE_W'(j));
-        sub_addr[j]  = sub_addr[j] | ({SUB_AW{hit[j][k]}} & offset[k][OFFSET_W-1:LANE_W]);
-        sub_wdata[j] = sub_wdata[j] | ({SAMPLE_W{hit[j][k]}} & wdata_i[k]);
+        route[j][k]  = element_valid[k] && (offset[k][LANE_W-1:0] == LANE_W'(j));
+        hit[j][k]    = req_i && route[j][k];
+        sub_addr[j]  = sub_addr[j] | ({SUB_AW{route[j][k]}} & offset[k][OFFSET_W-1:LANE_W]);
+        sub_wdata[j] = sub_wdata[j] | ({SAMPLE_W{route[j][k]}} & wdata_i[k]);
       end
       sub_ce[j] = |hit[j];
     end

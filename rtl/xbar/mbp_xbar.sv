@@ -20,15 +20,21 @@ module mbp_xbar
   // ==========================================================================
   // Port input registers
   // ==========================================================================
-  logic         [NUM_PORTS-1:0]             in_req_q;
-  logic         [NUM_PORTS-1:0]             in_open_q;
-  logic         [NUM_PORTS-1:0]             in_write_q;
-  logic         [NUM_PORTS-1:0][BANK_W-1:0] in_bank_q;
-  stream_desc_t [NUM_PORTS-1:0]             in_desc_q;
-  logic         [NUM_PORTS-1:0][       2:0] in_count_q;
-  row_t         [NUM_PORTS-1:0]             in_wdata_q;
+  logic         [NUM_PORTS-1:0]                in_req_q;
+  logic         [NUM_PORTS-1:0]                in_open_q;
+  logic         [NUM_PORTS-1:0]                in_write_q;
+  logic         [NUM_PORTS-1:0][NUM_BANKS-1:0] in_select_q;
+  stream_desc_t [NUM_PORTS-1:0]                in_desc_q;
+  logic         [NUM_PORTS-1:0][          2:0] in_count_q;
+  row_t         [NUM_PORTS-1:0]                in_wdata_q;
+
+  logic         [NUM_PORTS-1:0][NUM_BANKS-1:0] select;
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
+    for (genvar b = 0; b < NUM_BANKS; b++) begin : g_select
+      assign select[i][b] = ports[i].req && (ports[i].bank == BANK_W'(b));
+    end
+
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         in_req_q[i] <= 1'b0;
@@ -39,13 +45,50 @@ module mbp_xbar
 
     always_ff @(posedge clk_i) begin
       if (ports[i].req) begin
-        in_open_q[i]  <= ports[i].open;
-        in_write_q[i] <= ports[i].write;
-        in_bank_q[i]  <= ports[i].bank;
-        in_desc_q[i]  <= ports[i].desc;
-        in_count_q[i] <= ports[i].count;
-        in_wdata_q[i] <= ports[i].wdata;
+        in_open_q[i]   <= ports[i].open;
+        in_write_q[i]  <= ports[i].write;
+        in_select_q[i] <= select[i];
+        in_desc_q[i]   <= ports[i].desc;
+        in_count_q[i]  <= ports[i].count;
+        in_wdata_q[i]  <= ports[i].wdata;
       end
+    end
+  end
+
+  // ==========================================================================
+  // Bank winners, decided a cycle ahead
+  // ==========================================================================
+
+  // The lowest-numbered port takes a bank that several ports enter at once.
+  // A second winner is kept for a core reset in the entry cycle, when the
+  // steps of the ALU and MAC ports are dropped and take no part.
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] winner;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] winner_in_reset;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] winner_q;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] winner_in_reset_q;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic taken;
+      logic taken_in_reset;
+      taken          = 1'b0;
+      taken_in_reset = 1'b0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        winner[b][i]          = select[i][b] && !taken;
+        winner_in_reset[b][i] = select[i][b] && !taken_in_reset && !core_owner(PORT_OWNER[i]);
+        taken                 = taken || select[i][b];
+        taken_in_reset        = taken_in_reset || winner_in_reset[b][i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      winner_q          <= '0;
+      winner_in_reset_q <= '0;
+    end else begin
+      winner_q          <= winner;
+      winner_in_reset_q <= winner_in_reset;
     end
   end
 
@@ -78,33 +121,34 @@ module mbp_xbar
   // A step enters its bank one cycle after it is presented. Steps of a
   // cluster in core reset and steps under hard reset are dropped unseen.
   logic [NUM_PORTS-1:0]                live;
-  logic [NUM_PORTS-1:0]                owner_ok;
-  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] match;
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] grant;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] holds;
+  logic [NUM_PORTS-1:0]                owner_ok;
   logic [NUM_PORTS-1:0]                accept;
   logic [NUM_PORTS-1:0]                refuse;
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_live
     assign live[i] = rst_ni && in_req_q[i] && !(core_rst_i && core_owner(PORT_OWNER[i]));
-    assign owner_ok[i] = owner[in_bank_q[i]] == PORT_OWNER[i];
   end
 
-  // The lowest-numbered port takes a bank that several ports enter at once
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      logic taken;
-      taken = 1'b0;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        match[b][i] = live[i] && (in_bank_q[i] == BANK_W'(b));
-        grant[b][i] = match[b][i] && !taken;
-        taken       = taken || match[b][i];
-      end
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_grant
+    assign grant[b] = !rst_ni ? '0 : core_rst_i ? winner_in_reset_q[b] : winner_q[b];
+
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_holds
+      assign holds[b][i] = owner[b] == PORT_OWNER[i];
     end
   end
 
   always_comb begin
     for (int i = 0; i < NUM_PORTS; i++) begin
-      accept[i] = live[i] && grant[in_bank_q[i]][i] && owner_ok[i];
+      logic granted;
+      granted     = 1'b0;
+      owner_ok[i] = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        granted     = granted | grant[b][i];
+        owner_ok[i] = owner_ok[i] | (in_select_q[i][b] & holds[b][i]);
+      end
+      accept[i] = granted && owner_ok[i];
       refuse[i] = live[i] && !accept[i];
     end
   end
@@ -125,7 +169,7 @@ module mbp_xbar
       desc          = '0;
       wdata         = '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
-        bank_req[b]   = bank_req[b] | (grant[b][i] & owner_ok[i]);
+        bank_req[b]   = bank_req[b] | (grant[b][i] & holds[b][i]);
         bank_write[b] = bank_write[b] | (grant[b][i] & in_write_q[i]);
         bank_count[b] = bank_count[b] | ({3{grant[b][i]}} & in_count_q[i]);
         open          = open | (grant[b][i] & in_open_q[i]);
