@@ -112,7 +112,7 @@ class AbsentCluster(ClusterPort):
 
 
 class MeasuredCommits:
-    """Commit lines of the RTL, used only for the cycle in which DMA_STATUS stops reading busy.
+    """Commit lines of the RTL, used only for the DMA registers that a load reads while the DMA is busy.
 
     A core reset restarts the cycle count, so the log is split into one
     segment per run where the cycle goes back.
@@ -136,13 +136,14 @@ class MeasuredCommits:
                 previous = cycle
         self.segment = 0
 
-    def dma_busy(self, memory_cycle):
+    def load_value(self, memory_cycle):
+        """Value of the load whose memory stage is memory_cycle, or None."""
         if self.segment >= len(self.segments):
             return None
         commit = self.segments[self.segment].get(memory_cycle + 1)
         if commit is None or commit[1] & 0x7F != iss.OPC_LOAD:
             return None
-        return bool(commit[3] & 1)
+        return commit[3]
 
 
 class CoreResetSignal(Exception):
@@ -181,7 +182,7 @@ class TopModel:
             self.ownership,
             self.banks,
             before_start=lambda cycle: self.alu.resolve(cycle),
-            busy_probe=measured.dma_busy if measured else None,
+            load_probe=measured.load_value if measured else None,
             raise_event=self.raise_event,
         )
         signal = None
@@ -285,7 +286,7 @@ def main():
     parser.add_argument("--sysmem", help="system memory image to read when no setup file is given")
     parser.add_argument("--sysmem-in", help="write the system memory image the testbench loads")
     parser.add_argument("--sysmem-expect", help="write the expected final system memory image")
-    parser.add_argument("--measured-commits", help="RTL commit log; only its DMA_STATUS loads are used")
+    parser.add_argument("--measured-commits", help="RTL commit log; only its DMA register loads while busy are used")
     parser.add_argument("--out", help="predicted commit trace")
     parser.add_argument("--retire-alu", help="predicted ALU retire lines (CYCLE PC)")
     parser.add_argument("--banks", help="folder for the expected bank images")

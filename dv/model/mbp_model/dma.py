@@ -121,13 +121,13 @@ class Descriptor:
 
 
 class Dma(RegisterDevice):
-    def __init__(self, memory, ownership, banks, before_start=None, busy_probe=None, raise_event=None):
+    def __init__(self, memory, ownership, banks, before_start=None, load_probe=None, raise_event=None):
         self.memory = memory
         self.raise_event = raise_event or (lambda bit, cycle: None)
         self.ownership = ownership
         self.banks = banks
         self.before_start = before_start or (lambda cycle: None)
-        self.busy_probe = busy_probe
+        self.load_probe = load_probe
         self.head = 0
         self.status = 0
         self.cur_desc = 0
@@ -137,6 +137,11 @@ class Dma(RegisterDevice):
         self.nominal_end = None
         self.end_cycle = None
         self.lists = []
+        self.walk = []
+        self.stopping = False
+        self.busy_values = {}
+        self.idle_values = {}
+        ownership.on_take = self.bank_taken
 
     def offset(self, address):
         return address - REG_BASE - DMA_PAGE * PAGE_BYTES
@@ -155,6 +160,9 @@ class Dma(RegisterDevice):
         visited = set()
         data_error = False
 
+        previous_cur_desc, previous_err_desc = self.cur_desc, self.err_desc
+        self.walk = []
+        issued = None
         while True:
             if address in visited:
                 raise DmaModelError(f"descriptor list loops at {address:#010x}")
@@ -169,6 +177,9 @@ class Dma(RegisterDevice):
                 cause = CAUSE_DESC
                 break
             cause = self.transfer(descriptor, cycle)
+            if cause != CAUSE_BANK:
+                issued = address
+                self.walk.append(descriptor)
             if cause != CAUSE_NONE:
                 data_error = cause in (CAUSE_SLVERR, CAUSE_DECERR)
                 break
@@ -187,7 +198,10 @@ class Dma(RegisterDevice):
                 f"list at {self.head:#010x} stops at descriptor {last_address:#010x} after {completed} others, "
                 "so rows still in flight are timing dependent"
             )
-        self.cur_desc = last_address
+        # DMA_CUR_DESC follows the last descriptor that issued a data burst.
+        # Behind a read error the next ones of the list may have issued theirs.
+        if issued is not None:
+            self.cur_desc = issued
         self.done_count = completed
         if cause == CAUSE_NONE:
             self.status = STATUS_DONE
@@ -197,6 +211,73 @@ class Dma(RegisterDevice):
             self.raise_event(IRQ_DMA_ERROR, cycle)
         self.lists.append({"cycle": cycle, "head": self.head, "cause": cause, "descriptors": completed})
         self.nominal_end = cycle + NOMINAL_START + NOMINAL_PER_DESCRIPTOR * (completed + 1) + NOMINAL_PER_ROW * rows_moved
+
+        followers = self.followers(last_address) if data_error else []
+        self.idle_values = {DMA_CUR_DESC: [self.cur_desc] + followers} if followers else {}
+        self.busy_values = {
+            DMA_STATUS: [STATUS_BUSY, STATUS_BUSY | (self.status & ~7)],
+            DMA_CUR_DESC: [previous_cur_desc] + [item.address for item in self.walk] + followers,
+            DMA_ERR_DESC: [previous_err_desc, self.err_desc],
+            DMA_DONE_COUNT: list(range(completed + 1)),
+        }
+
+    def followers(self, address):
+        """Good descriptors after address that the prefetch may have started."""
+        addresses = []
+        for _ in range(2):
+            if self.memory.error(address) != RESP_OKAY:
+                break
+            descriptor = Descriptor(address, self.memory.row(address))
+            if descriptor.last or self.memory.error(descriptor.next) != RESP_OKAY:
+                break
+            address = descriptor.next
+            if (address // ROW_BYTES) not in self.memory.rows or Descriptor(address, self.memory.row(address)).bad():
+                break
+            addresses.append(address)
+        return addresses
+
+    # ------------------------------------------------------------------------
+    # Stops that depend on the DMA's progress
+    # ------------------------------------------------------------------------
+
+    def certainly_incomplete(self, cycle):
+        """True when the first descriptor of the running list cannot have completed by cycle.
+
+        A descriptor of R rows needs at least R cycles, one row a cycle.
+        """
+        if not self.walk or self.stopping or self.end_cycle is not None:
+            return False
+        return cycle < self.start_cycle + self.walk[0].rows
+
+    def stop_early(self, cycle, cause, what):
+        if not self.certainly_incomplete(cycle):
+            raise DmaModelError(f"{what} in cycle {cycle}: the list at {self.head:#010x} may have completed")
+        if any(item.direction == SAVE or item.interrupt for item in self.walk):
+            raise DmaModelError(f"{what} in cycle {cycle}: only LOAD lists without interrupt flags are modeled")
+        for item in self.walk:
+            for offset in range(item.offset, item.offset + SAMPLES_PER_ROW * item.rows):
+                self.banks.write(item.bank, offset, None)
+        if self.status & STATUS_DONE:
+            self.raise_event(IRQ_DMA_ERROR, cycle)
+        self.stopping = True
+        self.status = STATUS_ERROR | (cause << 4)
+        self.err_desc = self.walk[0].address
+        self.done_count = 0
+        addresses = [item.address for item in self.walk]
+        self.idle_values = {DMA_CUR_DESC: [self.busy_values[DMA_CUR_DESC][0]] + addresses}
+        self.busy_values = {
+            DMA_STATUS: [STATUS_BUSY, STATUS_BUSY | (cause << 4)],
+            DMA_CUR_DESC: self.idle_values[DMA_CUR_DESC],
+            DMA_ERR_DESC: [self.busy_values[DMA_ERR_DESC][0], self.err_desc],
+            DMA_DONE_COUNT: [0],
+        }
+        self.lists[-1].update({"cause": cause, "descriptors": 0})
+
+    def bank_taken(self, bank, effective):
+        if self.start_cycle is None or effective <= self.start_cycle or self.end_cycle is not None:
+            return
+        if any(item.bank == bank for item in self.walk):
+            self.stop_early(effective, CAUSE_BANK, f"bank {bank} taken from the DMA")
 
     def transfer(self, descriptor, cycle):
         bank = descriptor.bank
@@ -237,12 +318,19 @@ class Dma(RegisterDevice):
             return False
         if self.end_cycle is not None:
             return cycle < self.end_cycle
-        measured = self.busy_probe(cycle) if probe and self.busy_probe else None
-        if measured is None:
+        value = self.load_probe(cycle) if probe and self.load_probe else None
+        if value is not None:
+            measured = bool(value & STATUS_BUSY)
+        else:
             measured = cycle < self.nominal_end
         if not measured:
             self.end_cycle = cycle
         return measured
+
+    def measured(self, cycle, values):
+        """Measured value of a register that the DMA's progress decides, when it is one of values."""
+        value = self.load_probe(cycle) if self.load_probe else None
+        return value if value in values else values[0]
 
     # ------------------------------------------------------------------------
     # Registers
@@ -254,27 +342,34 @@ class Dma(RegisterDevice):
             return True, 0
         if offset == DMA_HEAD:
             return True, self.head
+        if offset not in (DMA_STATUS, DMA_CUR_DESC, DMA_ERR_DESC, DMA_DONE_COUNT):
+            return False, 0
+        busy = self.busy(cycle, probe=offset == DMA_STATUS)
+        values = self.busy_values if busy else self.idle_values
+        if offset in values:
+            return True, self.measured(cycle, values[offset])
         if offset == DMA_STATUS:
-            if self.busy(cycle):
-                return True, STATUS_BUSY
             return True, self.status
         if offset == DMA_CUR_DESC:
             return True, self.cur_desc
         if offset == DMA_ERR_DESC:
             return True, self.err_desc
-        if offset == DMA_DONE_COUNT:
-            return True, self.done_count if not self.busy(cycle, probe=False) else 0
-        return False, 0
+        return True, self.done_count
 
     def write(self, address, value, cycle):
         offset = self.offset(address)
         if offset == DMA_CTRL:
-            if value & 2:
-                raise DmaModelError("ABORT depends on DMA timing")
+            if value & 3 == 3:
+                raise DmaModelError("a DMA_CTRL write with START and ABORT is outside the model")
+            # ABORT is ignored while idle or stopping
+            running = self.start_cycle is not None and self.end_cycle is None and cycle > self.start_cycle
+            if value & 2 and running and not self.stopping:
+                self.stop_early(cycle, CAUSE_ABORT, "ABORT")
             if value & 1 and not self.busy(cycle, probe=False):
                 self.before_start(cycle)
                 self.start_cycle = cycle
                 self.end_cycle = None
+                self.stopping = False
                 self.status = 0
                 self.run_list(cycle)
             return True

@@ -88,15 +88,19 @@ class Operation:
     def is_config(self):
         return self.entry.vclass == VCLASS_CFG
 
+    def presented(self, accesses):
+        """Accesses that reach the port; a fault presents nothing after its cycle."""
+        return [access for access in accesses if self.cut is None or access.cycle <= self.cut]
+
     def last_read(self):
-        return max((access.cycle for access in self.reads), default=self.start)
+        return max((access.cycle for access in self.presented(self.reads)), default=self.start)
 
     def last_access(self, bank):
-        cycles = [access.cycle for access in self.reads + self.stores if access.bank == bank]
+        cycles = [access.cycle for access in self.presented(self.reads + self.stores) if access.bank == bank]
         return max(cycles, default=None)
 
     def last_store(self):
-        return max((access.cycle for access in self.stores), default=None)
+        return max((access.cycle for access in self.presented(self.stores)), default=None)
 
     def first_store(self):
         return min((access.cycle for access in self.stores), default=None)
@@ -230,25 +234,26 @@ class AluCluster(ClusterPort):
         if operation.is_config:
             operation.start = earliest
             operation.finished = True
-            self.operations.append(operation)
-            entry.start = operation.start
-            return
-
-        self.decode(operation)
-        operations = [item for item in earlier if not item.is_config]
-        start = earliest
-        if operations:
-            start = max(start, operations[-1].last_read() + 1)
-        if not operation.config_error:
-            start = self.start_rule(operation, operations, start)
-        plan(operation, start)
+        else:
+            self.decode(operation)
+            operations = [item for item in earlier if not item.is_config]
+            start = earliest
+            if operations:
+                start = max(start, operations[-1].last_read() + 1)
+            if not operation.config_error:
+                start = self.start_rule(operation, operations, start)
+            plan(operation, start)
         self.operations.append(operation)
         entry.start = operation.start
+
+        # A fault in the push cycle or before the start drops the entry
         for fault in self.faults:
             if entry.cycle <= fault["cut"] < operation.start:
                 operation.dropped_at = fault["cut"]
                 entry.start = None
                 return
+        if operation.is_config:
+            return
         if operation.config_error:
             operation.faulting = True
             self.add_fault(operation, operation.start, operation.start + 1, CAUSE_CONFIG)
@@ -474,7 +479,9 @@ class AluCluster(ClusterPort):
                 if n in results:
                     banks.write(access.bank, streams["S"].offset(n), results[n])
 
-        if not operation.faulting and (cut is None or operation.retire <= cut + 1):
+        # The operation that made the refused step retires too when its
+        # retire cycle is not after F+1.
+        if cut is None or operation.retire <= cut + 1:
             self.retires.append((operation.retire, operation.entry.pc))
 
     def correlate(self, operation, codes, load, used):

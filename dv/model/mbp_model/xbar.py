@@ -98,6 +98,7 @@ class Ownership:
         self.changes = [[(0, NONE)] for _ in range(BANKS)]
         self.command_cycles = [[] for _ in range(BANKS)]
         self.taken_from = []
+        self.on_take = None
         self.version = 0
 
     def owner(self, bank, cycle):
@@ -133,6 +134,8 @@ class Ownership:
         self.set_owner(bank, cycle + OWN_DELAY, result, cycle)
         if current == DMA:
             self.taken_from.append((bank, cycle + OWN_DELAY))
+            if self.on_take:
+                self.on_take(bank, cycle + OWN_DELAY)
         return True
 
     def set_owner(self, bank, effective, owner, made=None):

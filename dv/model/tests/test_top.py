@@ -12,7 +12,9 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.dirname(HERE))
 
 from mbp_model import calu, xbar  # noqa: E402
-from mbp_model.dma import CAUSE_BANK, CAUSE_DESC, STATUS_DONE, STATUS_ERROR, Dma, SystemMemory  # noqa: E402
+from mbp_model.dma import (  # noqa: E402
+    CAUSE_ABORT, CAUSE_BANK, CAUSE_DESC, CAUSE_SLVERR, STATUS_BUSY, STATUS_DONE, STATUS_ERROR, Dma, DmaModelError,
+    SystemMemory)
 from mbp_model.iss import VCLASS_CFG, VCLASS_OP, VectorPush  # noqa: E402
 from mbp_model.vseq import AluCluster  # noqa: E402
 
@@ -327,6 +329,38 @@ class DataTest(unittest.TestCase):
         self.assertEqual(operation.streams["S"].bank, 2)
         self.assertFalse(bench.cluster.faulted(130))
 
+    def test_operation_retiring_by_the_fault_cycle_retires(self):
+        bench = Bench(owned=(0, 1, 2))
+        bench.config(90, 0, desc0(0, 0))
+        bench.config(91, 4, desc0(0, 6))
+        operation = bench.op(100, calu.OP_THR, calu.LOAD_ONE, 8)
+        self.assertEqual(operation.start, 101)
+        self.assertTrue(bench.cluster.faulted(111))
+        self.assertEqual(bench.cluster.fault_at(111)["cut"], 110)
+        bench.finish()
+        self.assertEqual(bench.cluster.retires, [(110, operation.entry.pc)])
+
+    def test_configuration_write_in_the_fault_cycle_is_dropped(self):
+        bench = Bench(owned=(1, 2, 3))
+        bench.config(90, 0, desc0(0, 0))
+        bench.config(91, 4, desc0(0, 2))
+        bench.op(100, calu.OP_THR, calu.LOAD_ONE, 64)
+        cluster = bench.cluster
+        self.assertFalse(cluster.faulted(104))
+        self.assertEqual(cluster.fault_at(105)["cut"], 104)
+
+        entry = VectorPush(104, "alu", VCLASS_CFG, 4, 0, desc0(0, 3), 0, 0x3000)
+        cluster.push(entry)
+        self.assertIsNone(entry.start)
+        self.assertTrue(cluster.dropped(entry))
+        self.assertEqual(cluster.configuration()[4], desc0(0, 2))
+
+        cluster.clear_fault(110)
+        bench.config(111, 0, desc0(0, 1))
+        operation = bench.op(112, calu.OP_THR, calu.LOAD_ONE, 8)
+        self.assertEqual(operation.streams["S"].bank, 2)
+        self.assertFalse(cluster.faulted(130))
+
     def test_configuration_error_faults_at_start(self):
         bench = Bench()
         bench.config(90, 0, desc0(0, 1))
@@ -380,6 +414,48 @@ class DmaTest(unittest.TestCase):
         self.dma.write(0x2_3000, 1, 20)
         self.assertEqual(self.dma.status, STATUS_ERROR | (CAUSE_BANK << 4))
         self.assertFalse(self.banks.known(4, 0))
+
+
+    def start_long_load(self, cycle):
+        self.memory.rows.update({0x100 + row: row for row in range(512)})
+        self.memory.rows[0x10] = self.descriptor(0, 0x1000, 5, 0, 512, 4)
+        self.dma.write(0x2_3004, 0x100, cycle - 1)
+        self.dma.write(0x2_3000, 1, cycle)
+
+    def test_abort_leaves_the_rows_unknown(self):
+        self.start_long_load(11)
+        self.assertTrue(self.banks.known(5, 0))
+        self.dma.write(0x2_3000, 2, 30)
+        self.assertEqual(self.dma.status, STATUS_ERROR | (CAUSE_ABORT << 4))
+        self.assertEqual((self.dma.err_desc, self.dma.done_count), (0x100, 0))
+        self.assertFalse(self.banks.known(5, 0))
+        self.assertFalse(self.banks.known(5, 2047))
+
+    def test_bank_taken_before_the_first_descriptor_completes(self):
+        self.start_long_load(11)
+        self.assertTrue(self.ownership.command(0x1352, 40))
+        self.assertEqual(self.dma.status, STATUS_ERROR | (CAUSE_BANK << 4))
+        self.assertEqual(self.dma.err_desc, 0x100)
+        self.assertFalse(self.banks.known(5, 100))
+
+    def test_bank_taken_too_late_to_decide(self):
+        self.start_long_load(11)
+        with self.assertRaises(DmaModelError):
+            self.ownership.command(0x1352, 600)
+
+    def test_values_while_busy_come_from_the_log(self):
+        measured = {20: STATUS_BUSY | (CAUSE_SLVERR << 4), 21: STATUS_BUSY | STATUS_DONE}
+        self.dma.load_probe = measured.get
+        self.memory.rows[0x10] = self.descriptor(0, 0x1000, 5, 0, 8, 4)
+        self.memory.rows.update({0x100 + row: row for row in range(8)})
+        self.memory.errors[0x104] = 2
+        self.dma.write(0x2_3004, 0x100, 10)
+        self.dma.write(0x2_3000, 1, 11)
+        self.assertEqual(self.dma.read(0x2_3008, 20), (True, STATUS_BUSY | (CAUSE_SLVERR << 4)))
+        self.assertEqual(self.dma.read(0x2_3008, 21), (True, STATUS_BUSY))
+        measured[23] = 0
+        self.assertEqual(self.dma.read(0x2_3008, 23), (True, STATUS_ERROR | (CAUSE_SLVERR << 4)))
+        self.assertEqual(self.dma.read(0x2_3010, 24), (True, 0x100))
 
 
 # ============================================================================

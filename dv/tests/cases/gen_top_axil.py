@@ -67,18 +67,22 @@ def host_entry(address, access, reset):
 # Offsets that name no register, and addresses outside the map
 SLVERR_ADDRESSES = [
     PAGE["GLB"] + 0x010, PAGE["GLB"] + 0xFFC, PAGE["EVT"] + 0x028, PAGE["EVT"] + 0x200,
-    PAGE["XBAR"] + 0x008, PAGE["XBAR"] + 0x080, PAGE["DMA"] + 0x018, PAGE["DFE"] + 0x024,
-    PAGE["DFE"] + 0x0C0, PAGE["DFE"] + 0x200, PAGE["MBX"] + 0x028,
+    PAGE["XBAR"] + 0x008, PAGE["XBAR"] + 0x080, PAGE["DMA"] + 0x018, PAGE["MBX"] + 0x028,
 ]
-GATED_SLVERR_ADDRESSES = [PAGE["VALU"] + 0x014, PAGE["VALU"] + 0x020, PAGE["CGEN"] + 0x034, PAGE["CGEN"] + 0x200]
+DFE_SLVERR_ADDRESSES = [PAGE["DFE"] + 0x024, PAGE["DFE"] + 0x0C0, PAGE["DFE"] + 0x200]
+GATED_SLVERR_ADDRESSES = [PAGE["VALU"] + 0x014, PAGE["VALU"] + 0x020]
+CGEN_SLVERR_ADDRESSES = [PAGE["CGEN"] + 0x034, PAGE["CGEN"] + 0x200]
 DECERR_ADDRESSES = [0x1_2000, 0x1_FFFC, 0x2_9000, 0x2_F000, 0x3_0000, 0x3_FFFC]
+
+# Build option that removes a page
+OPTION_NONE, OPTION_DFE, OPTION_CGEN = "OPT_NONE", "OPT_DFE", "OPT_CGEN"
 
 # ============================================================================
 # Hooks file
 # ============================================================================
 
 KIND_CODES = {iss.RO: "REG_RO", iss.RW: "REG_RW", iss.W1C: "REG_W1C", iss.WO: "REG_WO", iss.RC: "REG_RC",
-              "HRO": "REG_HRO", "CTRL": "REG_CTRL"}
+              "HRO": "REG_HRO", "CTRL": "REG_CTRL", "BUILD": "REG_BUILD"}
 
 
 def page_offset(address):
@@ -94,10 +98,22 @@ def register_entries():
         page, offset = page_offset(address)
         trigger_config = page == 1 and offset >= 0x100 and offset % 16 == 0
         ones = 0xFFFF_FFFE if trigger_config else 0xFFFF_FFFF
+        if address == PAGE["GLB"] + 0x004:
+            kind = "BUILD"
+        option = {6: OPTION_CGEN, 7: OPTION_DFE}.get(page, OPTION_NONE)
         rows.append(
-            f"      '{{18'h{address:05X}, {KIND_CODES[kind]}, 32'h{reset:08X}, 32'h{mask:08X}, 32'h{ones:08X}, 1'b{int(gated)}}}"
+            f"      '{{18'h{address:05X}, {KIND_CODES[kind]}, 32'h{reset:08X}, 32'h{mask:08X}, 32'h{ones:08X}, "
+            f"1'b{int(gated)}, {option}}}"
         )
     return rows
+
+
+def error_lines(addresses, resp):
+    return "\n".join(f"    check_error(18'h{address:05X}, {resp});" for address in addresses)
+
+
+def absent_lines(addresses):
+    return "\n".join(f"    check_absent(18'h{address:05X});" for address in addresses)
 
 
 def hooks_text():
@@ -105,9 +121,13 @@ def hooks_text():
     rows = register_entries()
     text = text.replace("@COUNT@", str(len(rows)))
     text = text.replace("@TABLE@", ",\n".join(rows))
-    text = text.replace("@SLVERR@", "\n".join(f"    check_error(18'h{address:05X}, RESP_SLVERR);" for address in SLVERR_ADDRESSES))
-    text = text.replace("@GATED_SLVERR@", "\n".join(f"    check_error(18'h{address:05X}, RESP_SLVERR);" for address in GATED_SLVERR_ADDRESSES))
-    text = text.replace("@DECERR@", "\n".join(f"    check_error(18'h{address:05X}, RESP_DECERR);" for address in DECERR_ADDRESSES))
+    text = text.replace("@SLVERR@", error_lines(SLVERR_ADDRESSES, "RESP_SLVERR"))
+    text = text.replace("@DFE_SLVERR@", error_lines(DFE_SLVERR_ADDRESSES, "RESP_SLVERR"))
+    text = text.replace("@DFE_ZERO@", absent_lines(DFE_SLVERR_ADDRESSES))
+    text = text.replace("@GATED_SLVERR@", error_lines(GATED_SLVERR_ADDRESSES, "RESP_SLVERR"))
+    text = text.replace("@CGEN_SLVERR@", error_lines(CGEN_SLVERR_ADDRESSES, "RESP_SLVERR"))
+    text = text.replace("@CGEN_ZERO@", absent_lines(CGEN_SLVERR_ADDRESSES))
+    text = text.replace("@DECERR@", error_lines(DECERR_ADDRESSES, "RESP_DECERR"))
     return text
 
 
@@ -122,8 +142,15 @@ TEMPLATE = """// ===============================================================
     REG_WO,
     REG_RC,
     REG_HRO,
-    REG_CTRL
+    REG_CTRL,
+    REG_BUILD
   } reg_kind_e;
+
+  typedef enum logic [1:0] {
+    OPT_NONE,
+    OPT_DFE,
+    OPT_CGEN
+  } reg_option_e;
 
   typedef struct packed {
     logic [17:0] addr;
@@ -132,6 +159,7 @@ TEMPLATE = """// ===============================================================
     logic [31:0] mask;
     logic [31:0] ones;
     logic        gated;
+    reg_option_e option;
   } reg_entry_t;
 
   // Gated registers answer SLVERR while the core is in reset
@@ -153,6 +181,40 @@ TEMPLATE = """// ===============================================================
   localparam logic [31:0] BURST_LAST = 32'd24;
   localparam int unsigned BURST_READS = 150;
   localparam int unsigned HARD_RESET_CYCLES = 8;
+
+  // ==========================================================================
+  // Build options
+  // ==========================================================================
+
+  function automatic logic [31:0] build_value();
+    build_value = '0;
+    build_value[BUILD_HAS_DFE] = HAS_DFE;
+    build_value[BUILD_HAS_CGEN] = HAS_CGEN;
+    build_value[BUILD_HAS_BUTTERFLY] = HAS_BUTTERFLY;
+  endfunction
+
+  function automatic bit page_built(input reg_option_e option);
+    case (option)
+      OPT_DFE: page_built = HAS_DFE;
+      OPT_CGEN: page_built = HAS_CGEN;
+      default: page_built = 1'b1;
+    endcase
+  endfunction
+
+  // A page removed by its build option reads as zero and ignores writes.
+  // The absent CGEN page keeps the core reset gate of its slot.
+  function automatic reg_entry_t as_built(input reg_entry_t entry);
+    as_built = entry;
+    if (entry.kind == REG_BUILD) begin
+      as_built.kind = REG_RO;
+      as_built.reset_value = build_value();
+    end
+    if (!page_built(entry.option)) begin
+      as_built.kind = REG_RO;
+      as_built.reset_value = '0;
+      as_built.mask = '0;
+    end
+  endfunction
 
   // ==========================================================================
   // Checks of one register
@@ -209,15 +271,21 @@ TEMPLATE = """// ===============================================================
     host.write(addr, 32'h0, 4'hF, resp);
   endtask
 
+  task automatic check_absent(input logic [17:0] addr);
+    host.write(addr, 32'hFFFF_FFFF);
+    host.read_check(addr, 32'h0);
+  endtask
+
   // ==========================================================================
   // Core in reset
   // ==========================================================================
 
   task automatic check_map_in_reset();
+    reg_entry_t entry;
     for (int unsigned index = 0; index < REGISTER_COUNT; index++) begin
-      check_register_in_reset(REGISTERS[index].addr, REGISTERS[index].kind,
-                              REGISTERS[index].reset_value, REGISTERS[index].mask,
-                              REGISTERS[index].ones, REGISTERS[index].gated);
+      entry = as_built(REGISTERS[index]);
+      check_register_in_reset(entry.addr, entry.kind, entry.reset_value, entry.mask, entry.ones,
+                              entry.gated);
     end
   endtask
 
@@ -252,6 +320,11 @@ TEMPLATE = """// ===============================================================
     // Unmapped offsets and regions
 @SLVERR@
 @DECERR@
+    if (HAS_DFE) begin
+@DFE_SLVERR@
+    end else begin
+@DFE_ZERO@
+    end
   endtask
 
   // ==========================================================================
@@ -277,18 +350,25 @@ TEMPLATE = """// ===============================================================
 
   task automatic check_map_running();
     logic [31:0] data;
+    reg_entry_t  entry;
     host.read_check(REG_GLB_CTRL, 32'h0);
     host.read_check(REG_GLB_STATUS, 32'h0, 32'h7);
     host.read(REG_DTCM_WORD, data, RESP_SLVERR);
     host.write(REG_DTCM_WORD, 32'h0, 4'hF, RESP_SLVERR);
     host.read(18'h0_0000, data, RESP_SLVERR);
     for (int unsigned index = 0; index < REGISTER_COUNT; index++) begin
-      if (REGISTERS[index].gated) begin
-        check_register(REGISTERS[index].addr, REGISTERS[index].kind, REGISTERS[index].reset_value,
-                       REGISTERS[index].mask, REGISTERS[index].ones, REGISTERS[index].gated);
+      entry = as_built(REGISTERS[index]);
+      if (entry.gated) begin
+        check_register(entry.addr, entry.kind, entry.reset_value, entry.mask, entry.ones,
+                       entry.gated);
       end
     end
 @GATED_SLVERR@
+    if (HAS_CGEN) begin
+@CGEN_SLVERR@
+    end else begin
+@CGEN_ZERO@
+    end
   endtask
 
   // ==========================================================================
