@@ -21,6 +21,7 @@ module mbp_dma_tb_bank
   owner_e                     owner_q           [NUM_BANKS];
   logic        [OFFSET_W-1:0] pointer           [NUM_BANKS];
   bit                         stream_open       [NUM_BANKS];
+  bit                         pending_q         [NUM_BANKS];
 
   // Step presented in the cycle before, now entering its bank
   logic                       enter_req_q;
@@ -43,20 +44,24 @@ module mbp_dma_tb_bank
   int unsigned                read_steps = 0;
   int unsigned                refused_steps = 0;
 
+  // Steps accepted after a refused one
+  int unsigned                late_accepts = 0;
+
   initial begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       owner_q[bank] = OWNER_DMA;
+      pending_q[bank] = 1'b0;
       stream_open[bank] = 1'b0;
     end
   end
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      own.owner[bank] = owner_q[bank];
+      own.owner[bank]   = owner_q[bank];
+      own.pending[bank] = pending_q[bank];
     end
   end
 
-  assign own.pending = '0;
   assign own.refused = '0;
 
   // ==========================================================================
@@ -77,6 +82,7 @@ module mbp_dma_tb_bank
           refused_q <= 1'b1;
           refused_steps++;
         end else begin
+          if (refused_steps != 0) late_accepts++;
           serve_step();
         end
       end
@@ -145,10 +151,25 @@ module mbp_dma_tb_bank
     owner_q[bank] <= owner;
   endtask
 
+  // An ownership command made in the caller's cycle m, shown in flight in
+  // m+1 and in effect from m+2. Call it right after a rising edge.
+  task automatic command(input int unsigned bank, input owner_e owner);
+    if (pending_q[bank]) begin
+      mbp_tb_pkg::note_error($sformatf("%m: command on bank %0d while a change is in flight", bank
+                             ));
+    end
+    @(posedge clk_i);
+    pending_q[bank] <= 1'b1;
+    @(posedge clk_i);
+    pending_q[bank] <= 1'b0;
+    owner_q[bank]   <= owner;
+  endtask
+
   function automatic void clear_statistics();
     write_steps   = 0;
     read_steps    = 0;
     refused_steps = 0;
+    late_accepts  = 0;
   endfunction
 
 endmodule

@@ -202,6 +202,29 @@ module tb_mbp_dma;
   end
 
   // ==========================================================================
+  // Bank steps and data bursts
+  // ==========================================================================
+  int unsigned     steps_presented = 0;
+  longint unsigned last_step_cycle = 0;
+  int unsigned     data_reads = 0;
+  longint unsigned first_data_read_cycle = 0;
+  longint unsigned last_read_beat_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (bank_port.req) begin
+        steps_presented++;
+        last_step_cycle = cycle;
+      end
+      if (arvalid && arready && araddr >= DATA_BASE) begin
+        if (data_reads == 0) first_data_read_cycle = cycle;
+        data_reads++;
+      end
+      if (rvalid && rready && rlast) last_read_beat_cycle = cycle;
+    end
+  end
+
+  // ==========================================================================
   // Random numbers
   // ==========================================================================
   logic [31:0] random_state = 32'h1234_5678;
@@ -257,6 +280,31 @@ module tb_mbp_dma;
     reg_access(1'b0, offset, '0, data, err);
     if (err) note_error($sformatf("read of DMA offset 0x%03h answered err", offset));
   endtask
+
+  // Reads DMA_STATUS in count consecutive cycles from the caller's cycle on.
+  // Call it right after a rising edge.
+  task automatic sample_status(input int unsigned count, output logic [31:0] samples[$]);
+    samples.delete();
+    reg_bus.req  <= 1'b1;
+    reg_bus.we   <= 1'b0;
+    reg_bus.addr <= {PAGE_DMA, DMA_STATUS};
+    @(posedge clk);
+    for (int unsigned index = 0; index < count; index++) begin
+      if (index == count - 1) reg_bus.req <= 1'b0;
+      @(posedge clk);
+      samples.push_back(reg_bus.rdata);
+    end
+  endtask
+
+  function automatic logic [31:0] status_word(input bit busy_bit, input bit done, input bit error,
+                                              input dma_cause_e cause);
+    logic [31:0] word = '0;
+    word[DMA_STATUS_BUSY] = busy_bit;
+    word[DMA_STATUS_DONE] = done;
+    word[DMA_STATUS_ERROR] = error;
+    word[DMA_STATUS_CAUSE_LSB+:3] = cause;
+    return word;
+  endfunction
 
   task automatic expect_reg(input logic [PAGE_AW-1:0] offset, input logic [31:0] expected,
                             input string what);
@@ -389,6 +437,8 @@ module tb_mbp_dma;
     u_mem.clear_statistics();
     u_mem.clear_errors();
     u_bank.clear_statistics();
+    steps_presented = 0;
+    data_reads      = 0;
   endtask
 
   // ==========================================================================
@@ -855,6 +905,263 @@ module tb_mbp_dma;
     @(posedge clk);
   endtask
 
+  // A claim still in flight when the first descriptor's transfers would
+  // start. The claim cycle is swept across that point.
+  task automatic test_cex_1();
+    localparam int unsigned BANK = 1;
+    localparam int unsigned LAST_DELAY = 24;
+    logic [127:0] none[int unsigned];
+    int first_fail = -1;
+    int last_pass = -1;
+
+    fill_memories();
+    u_mem.set_backpressure(0, 0, 0, 0, 0);
+    for (int delay = 0; delay <= LAST_DELAY; delay++) begin
+      string what = $sformatf("cex_1 claim %0d cycles after START", delay);
+      longint unsigned start_cycle;
+      longint unsigned claim_cycle;
+      logic [31:0] status;
+
+      u_bank.set_owner(BANK, OWNER_NONE);
+      repeat (2) @(posedge clk);
+      reset_counts();
+      list.delete();
+      list.push_back(make_desc(desc_addr(0), 1'b0, BANK, 'h200, 2, data_addr('h040)));
+      write_list();
+      reg_write(DMA_HEAD, list[0].addr);
+
+      // START in cycle s, CLAIM(bank 1, DMA) in cycle s + delay
+      @(posedge clk);
+      start_cycle = cycle + 1;
+      claim_cycle = start_cycle + 64'(delay);
+      reg_bus.req   <= 1'b1;
+      reg_bus.we    <= 1'b1;
+      reg_bus.addr  <= {PAGE_DMA, DMA_CTRL};
+      reg_bus.wdata <= 32'h1;
+      fork
+        begin
+          repeat (delay) @(posedge clk);
+          u_bank.command(BANK, OWNER_DMA);
+        end
+      join_none
+      @(posedge clk);
+      reg_bus.req <= 1'b0;
+      wait_idle(what);
+      repeat (4) @(posedge clk);
+      reg_read(DMA_STATUS, status);
+
+      if (status[DMA_STATUS_ERROR]) begin
+        if (first_fail < 0) first_fail = delay;
+        if (data_reads != 0 || u_mem.read_burst_count != 1) begin
+          note_error($sformatf("%s: %0d data reads issued after the fault", what, data_reads));
+        end
+        if (steps_presented != 0) begin
+          note_error($sformatf("%s: %0d bank steps presented", what, steps_presented));
+        end
+        check_banks(what);
+        check_status(what, 1'b0, DMA_CAUSE_BANK, 0, list[0].addr, 0);
+
+        // The claim is in effect now, and the same list runs through
+        run_and_check({what, ", restarted"});
+      end else begin
+        last_pass = delay;
+        if (data_reads == 0 || first_data_read_cycle < claim_cycle + 2) begin
+          note_error($sformatf(
+                     "%s: data read in cycle %0d, before the claim of cycle %0d is in effect",
+                     what,
+                     first_data_read_cycle,
+                     claim_cycle
+                     ));
+        end
+        apply_rows(list[0], list[0].rows);
+        check_banks(what);
+        check_system(what, none);
+        check_status(what, 1'b1, DMA_CAUSE_NONE, 1, '0, 0);
+      end
+    end
+
+    $display("cex_1: last completed list with the claim %0d cycles after START, first stopped %0d",
+             last_pass, first_fail);
+    if (first_fail < 0 || last_pass < 0 || first_fail != last_pass + 1) begin
+      note_error($sformatf(
+                 "cex_1: claims up to %0d cycles after START must complete and later ones stop, found last completed %0d and first stopped %0d",
+                 LAST_DELAY,
+                 last_pass,
+                 first_fail
+                 ));
+    end
+
+    // A bank taken during a load: no step after the change is in effect, and
+    // no step accepted after a refused one
+    begin
+      longint unsigned release_cycle;
+      int unsigned written;
+      fill_memories();
+      reset_counts();
+      u_bank.set_owner(BANK, OWNER_DMA);
+      list.delete();
+      list.push_back(make_desc(desc_addr(1), 1'b0, BANK, 'h000, 512, data_addr('h100)));
+      write_list();
+      start_list();
+      wait (u_bank.write_steps >= 100);
+      @(posedge clk);
+      release_cycle = cycle + 1;
+      fork
+        u_bank.command(BANK, OWNER_NONE);
+      join_none
+      wait_idle("cex_1 release");
+      written = u_bank.write_steps;
+      if (last_step_cycle > release_cycle + 2) begin
+        note_error($sformatf(
+                   "cex_1 release: step presented in cycle %0d, after the change of cycle %0d took effect in %0d",
+                   last_step_cycle,
+                   release_cycle,
+                   release_cycle + 2
+                   ));
+      end
+      if (u_bank.refused_steps == 0 || u_bank.refused_steps > 2) begin
+        note_error($sformatf(
+                   "cex_1 release: %0d steps refused, expected 1 or 2", u_bank.refused_steps));
+      end
+      if (u_bank.late_accepts != 0) begin
+        note_error($sformatf(
+                   "cex_1 release: %0d steps accepted after a refused one", u_bank.late_accepts));
+      end
+      if (written >= list[0].rows) note_error("cex_1 release: every row was written");
+      apply_rows(list[0], written);
+      run_to_fault("cex_1 release", DMA_CAUSE_BANK, 0, list[0].addr, none);
+      u_bank.set_owner(BANK, OWNER_DMA);
+      @(posedge clk);
+    end
+  endtask
+
+  // The bank of a load is released while the system memory holds both read
+  // beats. Pass 0 reads the status in the first idle cycle, pass 1 starts a
+  // list there.
+  task automatic test_cex_2();
+    localparam int unsigned BANK = 0;
+    localparam int unsigned HOLD_CYCLES = 60;
+    logic [127:0] none[int unsigned];
+
+    for (int pass = 0; pass < 2; pass++) begin
+      string what = $sformatf("cex_2 pass %0d", pass);
+      longint unsigned release_cycle;
+      longint unsigned idle_cycle;
+      logic [31:0] samples[$];
+      logic [31:0] status;
+
+      fill_memories();
+      reset_counts();
+      u_mem.set_backpressure(0, 0, 0, 0, 0);
+      u_bank.set_owner(BANK, OWNER_DMA);
+      list.delete();
+      list.push_back(make_desc(desc_addr(2), 1'b0, BANK, 'h100, 2, data_addr('h080)));
+      write_list();
+      start_list();
+
+      // Hold R once the descriptor beat is in, before the data burst
+      wait (u_mem.read_beat_count >= 1);
+      u_mem.set_backpressure(0, 0, 0, 0, 100);
+      wait (u_mem.read_burst_count >= 2);
+      repeat (3) @(posedge clk);
+      if (u_mem.read_beat_count != 1) begin
+        note_error($sformatf(
+                   "%s: %0d read beats arrived before the hold", what, u_mem.read_beat_count));
+      end
+
+      // RELEASE(bank 0, DMA) in cycle m, with DMA_STATUS read in m to m+5
+      @(posedge clk);
+      release_cycle = cycle + 1;
+      fork
+        u_bank.command(BANK, OWNER_NONE);
+      join_none
+      sample_status(6, samples);
+      foreach (samples[index]) begin
+        logic [31:0] expected = status_word(
+            1'b1, 1'b0, 1'b0, (index < 3) ? DMA_CAUSE_NONE : DMA_CAUSE_BANK
+        );
+        if (samples[index] !== expected) begin
+          note_error($sformatf(
+                     "%s: DMA_STATUS in cycle m+%0d is 0x%08h, expected 0x%08h",
+                     what,
+                     index,
+                     samples[index],
+                     expected
+                     ));
+        end
+      end
+
+      // START while stopping, and the bank claimed back for the next list
+      reg_write(DMA_CTRL, 32'h1);
+      @(posedge clk);
+      fork
+        u_bank.command(BANK, OWNER_DMA);
+      join_none
+      repeat (HOLD_CYCLES) @(posedge clk);
+      if (!busy) note_error($sformatf("%s: idle while both read beats are held", what));
+
+      // Return the beats
+      u_mem.set_backpressure(0, 0, 0, 0, 0);
+      @(negedge clk iff !busy);
+      idle_cycle = cycle;
+      if (u_mem.read_beat_count != 3 || idle_cycle <= last_read_beat_cycle) begin
+        note_error($sformatf(
+                   "%s: idle in cycle %0d with %0d of 3 read beats in, the last in cycle %0d",
+                   what,
+                   idle_cycle,
+                   u_mem.read_beat_count,
+                   last_read_beat_cycle
+                   ));
+      end
+      if (!irq_error)
+        note_error($sformatf("%s: DMA_ERROR not pulsed in the first idle cycle", what));
+
+      if (pass == 0) begin
+        // ERROR in the first idle cycle, and the START made while busy is gone
+        reg_bus.req  = 1'b1;
+        reg_bus.we   = 1'b0;
+        reg_bus.addr = {PAGE_DMA, DMA_STATUS};
+        @(posedge clk);
+        reg_bus.req <= 1'b0;
+        @(negedge clk);
+        status = reg_bus.rdata;
+        if (status !== status_word(1'b0, 1'b0, 1'b1, DMA_CAUSE_BANK)) begin
+          note_error($sformatf("%s: DMA_STATUS 0x%08h in the first idle cycle", what, status));
+        end
+        repeat (20) @(posedge clk);
+        if (busy || u_mem.read_burst_count != 2) begin
+          note_error($sformatf("%s: the START written while stopping was taken", what));
+        end
+        if (steps_presented != 0) begin
+          note_error($sformatf("%s: %0d bank steps presented", what, steps_presented));
+        end
+        run_to_fault(what, DMA_CAUSE_BANK, 0, list[0].addr, none);
+      end else begin
+        reg_bus.req   = 1'b1;
+        reg_bus.we    = 1'b1;
+        reg_bus.addr  = {PAGE_DMA, DMA_CTRL};
+        reg_bus.wdata = 32'h1;
+        @(posedge clk);
+        reg_bus.req <= 1'b0;
+        @(posedge clk);
+        if (!busy) note_error($sformatf("%s: a START in the first idle cycle was not taken", what));
+        wait_idle(what);
+        if (u_bank.write_steps != list[0].rows) begin
+          note_error($sformatf(
+                     "%s: %0d rows written by the second list, expected %0d",
+                     what,
+                     u_bank.write_steps,
+                     list[0].rows
+                     ));
+        end
+        apply_rows(list[0], list[0].rows);
+        check_banks(what);
+        expect_reg(DMA_STATUS, status_word(1'b0, 1'b1, 1'b0, DMA_CAUSE_NONE), what);
+        expect_reg(DMA_DONE_COUNT, 1, what);
+      end
+    end
+  endtask
+
   task automatic test_order();
     for (int pass = 0; pass < 2; pass++) begin
       fill_memories();
@@ -979,6 +1286,8 @@ module tb_mbp_dma;
     if (test_name == "desc_error" || test_name == "all") test_desc_error();
     if (test_name == "abort" || test_name == "all") test_abort();
     if (test_name == "bank_lost" || test_name == "all") test_bank_lost();
+    if (test_name == "cex_1" || test_name == "all") test_cex_1();
+    if (test_name == "cex_2" || test_name == "all") test_cex_2();
     if (test_name == "order" || test_name == "all") test_order();
     if (test_name == "random" || test_name == "all") test_random(random_lists);
 
