@@ -114,6 +114,11 @@ effect.
      - 1
      - The butterfly mode and twiddle ROM of the MAC cluster are absent, and ``MAC_BFLY`` traps as illegal
 
+A page removed by a build option answers OKAY and reads zero at every
+offset, including offsets that name no register. The pages of the core
+reset scope (VALU, VMAC, CGEN and the EVT trigger registers) answer SLVERR
+to the host during a core reset whether or not their unit is built.
+
 Data formats
 ------------
 
@@ -1574,8 +1579,11 @@ command or register access.
   2^32. A read of ``XBAR_OWN_CMD`` returns 0 and a write to
   ``XBAR_OWN_TABLE`` is ignored, both without error.
 * A faulted cluster still drops the read data of its outstanding steps.
-  ``VSEQ_CTRL.CLEAR`` takes effect only once none is left, at the latest in
-  p+6 for the last step p presented before the fault.
+  A ``VSEQ_CTRL.CLEAR`` written in cycle m while the cluster is faulted
+  takes effect in cycle max(m+1, q+4), where q is the last cycle up to F in
+  which the cluster presented a read step, so in F+4 at the latest. Until
+  then ``VSEQ_STATUS.FAULT`` reads 1, pushes are dropped and refusals of
+  earlier steps raise no new fault. A CLEAR written in F has no effect.
 * A DMA descriptor counts as incomplete from its first burst until it
   completes, so a SAVE whose rows have all been read is still incomplete
   until its last write response. This is stricter than the ownership model
@@ -1684,8 +1692,9 @@ not its timing.
   the cycle after the descriptor completes.
 * On an abort ``DMA_ERR_DESC`` holds the oldest descriptor not completed:
   the one in flight, else the next to start, else the next to fetch. ABORT
-  is ignored while idle or while the DMA is already stopping, and a
-  ``DMA_CTRL`` write that sets both START and ABORT starts nothing.
+  is ignored while idle or while the DMA is already stopping. A
+  ``DMA_CTRL`` write that sets both START and ABORT is an abort only, so it
+  never starts a list.
 * A START in the first cycle with BUSY at 0 is taken. A ``DMA_HEAD`` write
   while busy applies to the next START. ``DMA_CUR_DESC`` holds the
   descriptor whose first burst was issued most recently, and START does not
