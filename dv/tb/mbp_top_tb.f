@@ -14,9 +14,13 @@ dv/bind/mbp_vseq_retire.sv
 dv/bind/mbp_vlsu_chk.sv
 dv/bind/mbp_calu_chk.sv
 dv/bind/mbp_alu_bind.sv
+dv/bind/mbp_vseq_formal_sva.sv
+dv/bind/mbp_vseq_formal_bind.sv
 dv/bind/mbp_xbar_chk.sv
 dv/bind/mbp_mem_chk.sv
 dv/bind/mbp_xbar_bind.sv
+dv/bind/mbp_xbar_formal_sva.sv
+dv/bind/mbp_xbar_formal_bind.sv
 dv/bind/mbp_dma_chk.sv
 dv/bind/mbp_dma_bind.sv
 dv/bind/mbp_evt_chk.sv

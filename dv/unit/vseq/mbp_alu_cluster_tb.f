@@ -13,5 +13,7 @@ dv/bind/mbp_vlsu_chk.sv
 dv/bind/mbp_calu_chk.sv
 dv/bind/mbp_vseq_retire.sv
 dv/bind/mbp_alu_bind.sv
+dv/bind/mbp_vseq_formal_sva.sv
+dv/bind/mbp_vseq_formal_bind.sv
 dv/unit/calu/mbp_tb_bank_model.sv
 dv/unit/vseq/mbp_alu_cluster_tb.sv

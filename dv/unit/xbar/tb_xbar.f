@@ -17,4 +17,6 @@ dv/tb/mbp_watchdog.sv
 dv/bind/mbp_xbar_chk.sv
 dv/bind/mbp_mem_chk.sv
 dv/bind/mbp_xbar_bind.sv
+dv/bind/mbp_xbar_formal_sva.sv
+dv/bind/mbp_xbar_formal_bind.sv
 dv/unit/xbar/tb_xbar.sv

@@ -1,0 +1,208 @@
+// ============================================================================
+// mbp_xbar_formal_sva.sv  Crossbar proof properties as concurrent assertions
+// ============================================================================
+
+module mbp_xbar_formal_sva
+  import mbp_pkg::*;
+  import mbp_xbar_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic core_rst_i,
+
+    // Register bus and table
+    input logic                   reg_req_i,
+    input logic                   reg_we_i,
+    input logic   [   REG_AW-1:0] reg_addr_i,
+    input logic   [     XLEN-1:0] reg_wdata_i,
+    input logic                   reg_err_i,
+    input owner_e [NUM_BANKS-1:0] owner_i,
+    input logic   [NUM_BANKS-1:0] pending_i,
+
+    // Port steps as presented
+    input logic [NUM_PORTS-1:0]             port_req_i,
+    input logic [NUM_PORTS-1:0]             port_write_i,
+    input logic [NUM_PORTS-1:0][BANK_W-1:0] port_bank_i,
+    input logic [NUM_PORTS-1:0][       2:0] port_count_i,
+
+    // Bank side
+    input logic [NUM_BANKS-1:0]            bank_req_i,
+    input logic [NUM_BANKS-1:0]            bank_write_i,
+    input logic [NUM_BANKS-1:0][      2:0] bank_count_i,
+    input logic [NUM_BANKS-1:0][ROW_W-1:0] bank_rdata_i,
+
+    // Port returns
+    input logic [NUM_PORTS-1:0]            port_rvalid_i,
+    input logic [NUM_PORTS-1:0][      2:0] port_rcount_i,
+    input logic [NUM_PORTS-1:0][ROW_W-1:0] port_rdata_i
+);
+
+  // ==========================================================================
+  // Accepted commands, two cycles deep
+  // ==========================================================================
+  logic                   cmd_accept;
+  owner_e                 cmd_result;
+  logic   [          1:0] cmd_valid_q;
+  logic   [   BANK_W-1:0] cmd_bank_q    [2];
+  owner_e                 cmd_result_q  [2];
+  logic                   core_rst_q;
+  owner_e [NUM_BANKS-1:0] owner_q;
+  logic                   owner_q_valid;
+
+  assign cmd_accept = reg_req_i && reg_we_i && (reg_addr_i[PAGE_AW-1:0] == XBAR_OWN_CMD) && !reg_err_i;
+  assign cmd_result = (reg_wdata_i[OWN_CMD_OP_LSB+:2] == OWN_RELEASE) ? OWNER_NONE :
+                      owner_e'(reg_wdata_i[OWN_CMD_NEW_LSB+:OWN_FIELD_W]);
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cmd_valid_q   <= '0;
+      owner_q_valid <= 1'b0;
+    end else begin
+      cmd_valid_q   <= {cmd_valid_q[0], cmd_accept};
+      owner_q_valid <= 1'b1;
+    end
+    cmd_bank_q[0]   <= reg_wdata_i[OWN_CMD_BANK_LSB+:BANK_W];
+    cmd_bank_q[1]   <= cmd_bank_q[0];
+    cmd_result_q[0] <= cmd_result;
+    cmd_result_q[1] <= cmd_result_q[0];
+    core_rst_q      <= core_rst_i;
+    owner_q         <= owner_i;
+  end
+
+  // ==========================================================================
+  // Ownership table
+  // ==========================================================================
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_table
+    logic   by_command;
+    logic   by_core_reset;
+    owner_e expected;
+
+    assign by_command = cmd_valid_q[1] && (cmd_bank_q[1] == BANK_W'(b));
+    assign by_core_reset = core_rst_q && core_owner(owner_q[b]) && (owner_i[b] == OWNER_NONE);
+    assign expected = (core_rst_q && core_owner(cmd_result_q[1])) ? OWNER_NONE : cmd_result_q[1];
+
+    owner_code :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) owner_i[b] <= OWNER_FE)
+    else $error("xbar: bank %0d holds an unknown owner code", b);
+
+    owner_changes_on_command :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !owner_q_valid || (owner_i[b] == owner_q[b]) || by_command || by_core_reset)
+    else $error("xbar: owner of bank %0d changed without a command two cycles before", b);
+
+    owner_takes_command :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !by_command || (owner_i[b] == expected))
+    else $error("xbar: bank %0d did not take its command", b);
+  end
+
+  one_change_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(pending_i))
+  else $error("xbar: changes in flight on several banks");
+
+  // ==========================================================================
+  // Bank entry, reference model
+  // ==========================================================================
+  logic [NUM_PORTS-1:0]             step_req_q;
+  logic [NUM_PORTS-1:0]             step_write_q;
+  logic [NUM_PORTS-1:0][BANK_W-1:0] step_bank_q;
+  logic [NUM_PORTS-1:0][       2:0] step_count_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      step_req_q <= '0;
+    end else begin
+      step_req_q <= port_req_i;
+    end
+    step_write_q <= port_write_i;
+    step_bank_q  <= port_bank_i;
+    step_count_q <= port_count_i;
+  end
+
+  // The lowest-numbered entering port takes the bank. ALU and MAC steps
+  // entering under core reset are dropped and take no part.
+  logic [NUM_BANKS-1:0]             owner_step;
+  logic [NUM_BANKS-1:0]             owner_write;
+  logic [NUM_BANKS-1:0][       2:0] owner_count;
+  logic [NUM_PORTS-1:0]             accepted;
+  logic [NUM_PORTS-1:0][BANK_W-1:0] accepted_bank;
+
+  always_comb begin
+    accepted      = '0;
+    accepted_bank = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic taken;
+      taken          = 1'b0;
+      owner_step[b]  = 1'b0;
+      owner_write[b] = 1'b0;
+      owner_count[b] = '0;
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        logic entering;
+        entering = step_req_q[i] && (step_bank_q[i] == BANK_W'(b)) &&
+            !(core_rst_i && core_owner(PORT_OWNER[i]));
+        if (entering && !taken && (owner_i[b] == PORT_OWNER[i])) begin
+          owner_step[b]    = 1'b1;
+          owner_write[b]   = step_write_q[i];
+          owner_count[b]   = step_count_q[i];
+          accepted[i]      = 1'b1;
+          accepted_bank[i] = BANK_W'(b);
+        end
+        taken = taken || entering;
+      end
+    end
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    logic fields_match;
+
+    assign fields_match = (bank_write_i[b] == owner_write[b]) && (bank_count_i[b] == owner_count[b]);
+
+    owner_steps_only :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) bank_req_i[b] == owner_step[b])
+    else $error("xbar: bank %0d request differs from the owner step", b);
+
+    owner_step_fields :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !bank_req_i[b] || fields_match)
+    else $error("xbar: bank %0d step fields differ from the owner port", b);
+  end
+
+  // ==========================================================================
+  // Read returns
+  // ==========================================================================
+
+  // An accepted read is due at its own port exactly two cycles later, with
+  // the data its bank returned one cycle before
+  logic [NUM_BANKS-1:0][ROW_W-1:0]             bank_rdata_q;
+  logic [NUM_PORTS-1:0][      1:0]             due_q;
+  logic [NUM_PORTS-1:0][      1:0][       2:0] due_count_q;
+  logic [NUM_PORTS-1:0][      1:0][BANK_W-1:0] due_bank_q;
+
+  always_ff @(posedge clk_i) begin
+    bank_rdata_q <= bank_rdata_i;
+  end
+
+  for (genvar i = 0; i < NUM_PORTS; i++) begin : g_return
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        due_q[i] <= '0;
+      end else begin
+        due_q[i] <= {due_q[i][0], accepted[i] && !step_write_q[i]};
+      end
+      due_count_q[i] <= {due_count_q[i][0], step_count_q[i]};
+      due_bank_q[i]  <= {due_bank_q[i][0], accepted_bank[i]};
+    end
+
+    logic return_match;
+
+    assign return_match = (port_rdata_i[i] == bank_rdata_q[due_bank_q[i][1]]) &&
+        (port_rcount_i[i] == due_count_q[i][1]);
+
+    read_returns_once :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) port_rvalid_i[i] == due_q[i][1])
+    else $error("xbar: port %0d return not two cycles after its accepted read", i);
+
+    read_returns_here :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !port_rvalid_i[i] || return_match)
+    else $error("xbar: port %0d returned data or count not of its read", i);
+  end
+
+endmodule
