@@ -1473,7 +1473,8 @@ operation's start cycle, which is then F. A fault works as follows:
   updates, up to F+2, and sets the overflow flags, but its results are not
   stored;
 * operations whose retire cycle is at or before F+1 retire, even one that
-  made the refused step. No operation or configuration write starts in F;
+  made the refused step. Apart from an operation whose configuration error
+  is the fault, no operation or configuration write starts in F;
 * the queue is emptied at the end of F. A push in F is not taken, the
   cluster reports it as dropped in F+1, and the controller turns the pushed
   instruction, then in its memory stage, into an illegal-instruction trap;
