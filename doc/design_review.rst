@@ -11,7 +11,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added the cases
 R2-1 to R2-5. Each row below gives the failing case, its severity, the fix
 that the design carries and the test or run that covers it. A test that is
-not yet written is marked as such.
+not yet written is marked as such. Every named test runs in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -26,37 +26,37 @@ not yet written is marked as such.
      - A vector instruction waits in execute on a full queue when the cluster faults and drops its queue. The controller hangs, or the instruction enters a dropped queue and runs on stale descriptors.
      - High
      - The faulted check repeats in every cycle of the wait and in the push cycle, and turns the waiting instruction into an illegal-instruction trap. A faulted queue takes no writes.
-     - Not yet written (top level: fault with instructions queued and one waiting). Controller side in the controller unit test
+     - top_alu_fault (queue full and one waiting, trap PC, no hang), top_alu_drop (push and fault in one cycle, no write after the fault), ctl_model_vector (fault during the wait and in the push cycle)
    * - DR-02
      - Correlate with 8 codes, unit stride and dump period 4 makes 8 results per cycle against a 4-sample S port, and a 2-element instruction's dump meets the next instruction's stores on S.
      - High
      - The element rate is lowered at start so that dumps fit the S stream. The start rule waits for pending stores on the S port.
-     - Not yet written (top level: dump periods 4, 8 and 16, one and two streams, and a 2-element dump followed by a store instruction)
+     - top_alu_corr (dump periods 4, 8 and 16 with 8 codes, one and two streams, a 2-element dump followed by a store operation), alu_cluster
    * - DR-03
      - A trigger's exact sample is lost to an overrun, so an equality match never fires, and near the 48-bit wrap a future index looks stale.
      - High
      - A trigger fires on the first stored index at or after its own and sets a missed flag when later. Index comparisons are modulo 2^48 over half the range.
-     - Not yet written (front end and triggers not built)
+     - evt_directed (an overrun gap across a trigger index, a counter preset near 2^48 - 1). The top-level test waits for the front end, which is not built
    * - DR-04
      - A controller interrupt lands in the 9-cycle start window or during a job and shifts every later retire.
      - High
      - Interrupts are held from a job start to the WFI that ends the job. A job start wins over a same-cycle interrupt.
-     - Not yet written (1,000-trigger test needs the front end and triggers). Controller side in the controller unit test
+     - ctl_job (interrupt held by a job, job start and interrupt in one cycle). The 1,000-trigger test waits for the front end, which is not built
    * - DR-05
      - An accumulation chained over many instructions wraps the 32-bit ALU accumulator silently.
      - Medium
      - ALU accumulators saturate at 32 bits with a sticky overflow flag.
-     - Not yet written (top level: saturation across instructions)
+     - top_alu_corr (saturation across operations, sticky flag), alu_datapath
    * - DR-06
      - Context writes and bank hand-offs are not queued, so a hand-off while a queued instruction uses the bank corrupts or faults it, and the controller cannot wait for a retire.
      - High
      - The controller polls the retire counter before a hand-off. A queued instruction's first bank request is at least two cycles after every earlier store's memory stage.
-     - Not yet written (top level: transfer right before a vector instruction)
+     - top_alu_fault (transfer right before a vector instruction, first read two cycles after the store)
    * - DR-07
      - A job that hands a bank to or from the DMA waits on AXI timing.
      - High
      - Programs never wait on the DMA inside a job. A bank taken back from the DMA while its descriptor is incomplete faults the list at that change (see R2-3).
-     - Not yet written (DMA unit and top-level tests)
+     - dma_bank_lost, dma_cex_1, top_dma_lists (bank taken from the DMA mid-list). The 1,000-trigger test waits for the front end
    * - DR-08
      - Six peak searches queued back to back overwrite the single maximum register.
      - Medium
@@ -66,7 +66,7 @@ not yet written is marked as such.
      - Broadcast lane k held A[n-k], so lags were stored in reverse order within a group and the earliest-index rule disagreed with argmax.
      - Medium
      - Lane k holds A[n-7+k], so accumulator j of lane k is lag 8j+k.
-     - Not yet written (ALU unit test: broadcast lag order)
+     - alu_datapath and top_alu_corr (broadcast lag order). The peak search waits for the MAC cluster
    * - DR-10
      - Against a bank-parallel program with 8 staggered contexts, broadcast reads (N+63)/(8(N+7)) per output, above 1/8.
      - Medium
@@ -81,7 +81,7 @@ not yet written is marked as such.
      - Release then claim takes 3 to 4 cycles on a single-issue controller.
      - Medium
      - One transfer command names the bank, the current owner and the new owner and takes effect exactly two cycles after its store.
-     - Not yet written (crossbar unit test: transfer with drain)
+     - xbar (reconnect to a draining bank), xbar_cex_2
    * - DR-13
      - 4,096 full-scale MAC products saturate the 40-bit accumulator on ordinary data.
      - Medium
@@ -96,24 +96,24 @@ not yet written is marked as such.
      - An interrupt taken between jobs, a few cycles before a trigger sample, runs its handler past the start window, so the job starts late by an amount that depends on AXI backpressure.
      - High
      - The external interrupt is taken only while every armed trigger's index is more than ``EVT_GUARD`` samples ahead of its channel. Handlers must return to WFI within the guard.
-     - Not yet written (triggers not built)
+     - evt_directed and evt_random (guard against armed triggers near and far). The top-level test waits for the front end
    * - R2-2
      - A cluster fault while the job polls that cluster's retire counter leaves the loop waiting forever, because interrupts are held until the job's WFI.
      - High
      - Cluster fault interrupts are never held by a job and are taken at a latency that follows from the program.
-     - Not yet written (top level: fault during a retire poll)
+     - top_alu_fault (fault during a retire-counter poll reaches its handler)
    * - R2-3
      - A bank taken back from the DMA before its AXI read data arrives is later lent again, and the stale beats are written without any fault.
      - High
      - The DMA faults at the ownership change that takes the bank of an incomplete descriptor, discards later read beats and sends owed write beats with strobes low.
-     - Not yet written (DMA unit test: bank taken back)
+     - dma_bank_lost, dma_cex_1, dma_cex_2, top_dma_lists
    * - R2-4
      - A SAVE followed by a LOAD of the same rows lets the LOAD's read data overwrite rows that the SAVE has not yet read.
      - High
      - When consecutive descriptors differ in direction, the second's data transfers start after the first has completed.
-     - Not yet written (DMA unit test: SAVE then LOAD on the same rows)
+     - dma_order
    * - R2-5
      - Despread with 8 codes, dump period 4 and a store stride of 4 produces results twice as fast as one sub-block can take them, and half are lost.
      - High
      - The element rate counts the S stream's own rate and may drop to 1/2, 1/4, 1/8 or 1/16 elements per cycle.
-     - Not yet written (cluster test: P = 4, S stride 4, all 1,024 results stored)
+     - top_alu_stride (512 elements, 8 codes, P = 4, S stride 4, all 1,024 results stored), alu_cluster
