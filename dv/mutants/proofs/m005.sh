@@ -1,47 +1,25 @@
 #!/usr/bin/env bash
 # ============================================================================
-# m005.sh  Prove mutant M005 equivalent to the trigger unit
+# m005.sh  Prove the trigger unit mutant M005 equivalent
 # ============================================================================
 set -euo pipefail
 
 proof_dir="$(cd "$(dirname "${BASH_SOURCE[0]}")" && pwd)"
 root="$(cd "${proof_dir}/../../.." && pwd)"
-work="$(mkdir -p "${1:-${root}/build/proofs/m005}" && cd "${1:-${root}/build/proofs/m005}" && pwd)"
-row_id=M005
+tree="$(cd "${1:?usage: m005.sh MUTATED_TREE WORK_DIR}" && pwd)"
+work="$(mkdir -p "${2:?usage: m005.sh MUTATED_TREE WORK_DIR}" && cd "$2" && pwd)"
 
-for tool in python3 yosys yosys-abc; do
+for tool in yosys yosys-abc; do
   command -v "${tool}" > /dev/null || { echo "m005: ${tool} not found" >&2; exit 2; }
 done
 
 # ----------------------------------------------------------------------------
-# Mutated copy, from the row of the mutant table
+# Mutated copy under its own name
 # ----------------------------------------------------------------------------
-python3 - "${root}" "${work}" "${row_id}" << 'PYTHON'
-import csv
-import sys
-from pathlib import Path
-
-root, work, row_id = Path(sys.argv[1]), Path(sys.argv[2]), sys.argv[3]
-with open(root / "dv/mutants/mutants.tsv", encoding="utf-8", newline="") as table:
-    rows = [row for row in csv.DictReader(table, delimiter="\t", quoting=csv.QUOTE_NONE) if row["id"] == row_id]
-if len(rows) != 1:
-    sys.exit(f"m005: {row_id} is not in the mutant table once")
-row = rows[0]
-lines = (root / row["file"]).read_text(encoding="utf-8").split("\n")
-matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-number = int(row["line"]) - 1
-if not (0 <= number < len(lines) and lines[number].strip() == row["old"]):
-    if len(matches) != 1:
-        sys.exit(f"m005: line {row['line']} of {row['file']} no longer reads '{row['old']}'")
-    number = matches[0]
-indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
-lines[number] = indent + row["new"]
-text = "\n".join(lines)
-if text.count("module mbp_evt_trig\n") != 1:
-    sys.exit("m005: module header of mbp_evt_trig not found")
-text = text.replace("module mbp_evt_trig\n", "module mbp_evt_trig_m005\n")
-(work / "mbp_evt_trig_m005.sv").write_text(text, encoding="utf-8")
-PYTHON
+grep -q '^module mbp_evt_trig$' "${tree}/rtl/evt/mbp_evt_trig.sv" \
+  || { echo "m005: module header of mbp_evt_trig not found" >&2; exit 2; }
+sed 's/^module mbp_evt_trig$/module mbp_evt_trig_m005/' "${tree}/rtl/evt/mbp_evt_trig.sv" \
+  > "${work}/mbp_evt_trig_m005.sv"
 
 # ----------------------------------------------------------------------------
 # Miter as an AIG
@@ -77,9 +55,9 @@ cd "${work}"
 yosys -q -l yosys.log -s m005.ys > /dev/null 2>&1 || { echo "m005: FAIL, the miter did not build (log ${work}/yosys.log)"; exit 1; }
 yosys-abc -c "read_aiger m005.aig; fold; strash; scorr; print_stats; pdr -T ${PROOF_TIME_LIMIT:-1200}" > abc.log 2>&1 || true
 if grep -q '^Property proved' abc.log; then
-  echo "m005: PASS, ${row_id} is equivalent to the design"
+  echo "m005: PASS, the mutated trigger unit is equivalent to the design"
   exit 0
 fi
 tail -n 20 abc.log
-echo "m005: FAIL, no proof of ${row_id} (log ${work}/abc.log)"
+echo "m005: FAIL, no proof (log ${work}/abc.log)"
 exit 1
