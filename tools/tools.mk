@@ -49,6 +49,15 @@ COVSIM_PARAM       := -G{name}={value}
 COVSIM_DEFINE      := +define+{define}
 COVSIM_RANDOM_INIT := +verilator+rand+reset+2
 
+# Coverage build and run of the coverage simulator. Each seed writes its own
+# data file, because the default name would be shared by parallel runs.
+COVERAGE_BUILD := $(COVSIM_BUILD) --coverage-line --coverage-user
+COVERAGE_RUN   := {build}/obj/sim +verilator+seed+{seed} +verilator+coverage+file+{run}/coverage.dat \
+                      {random_init} {plusargs}
+
+# Merge of the data files into one data file and one lcov file
+COVERAGE_MERGE := verilator_coverage --write {merged} --write-info {info} {inputs}
+
 # ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
@@ -84,6 +93,13 @@ PNR = test -n "$(PNR_EXE)" && \
 
 # $(1) work folder
 PNR_CHECK = $(PYTHON) $(ROOT)/tools/pnr_check.py --dir $(1)
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+# $(1) proof file, $(2) work folder prefix, $(3) task, run in a folder of its own
+
+FORMAL = sby -f $(1) -d $(2)_$(3) $(3)
 
 # ----------------------------------------------------------------------------
 # Test programs
