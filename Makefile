@@ -38,6 +38,11 @@ MUTANT_TABLE  := dv/mutants/mutants.tsv
 MUTANT_JOINED := dv/mutants/joined.txt
 MUTANTS       ?=
 
+COVERAGE_DIR         = $(BUILD_DIR)/coverage
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions
+COVERAGE_TARGET     := 90
+COVERAGE_GATE       ?= 0
+
 # ----------------------------------------------------------------------------
 # Synthesis and layout
 # ----------------------------------------------------------------------------
@@ -68,7 +73,7 @@ PNR_DIR     = $(BUILD_DIR)/pnr/$(PNR_UNIT)
 
 include $(ROOT)/tools/tools.mk
 
-.PHONY: all lint elab test test-sim test-verilator model mutants mutants-draw synth pnr versions clean \
+.PHONY: all lint elab test test-sim test-verilator coverage model mutants mutants-draw synth pnr versions clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -130,11 +135,63 @@ test-sim test-verilator:
 	$(RUN_TESTS)
 
 # ----------------------------------------------------------------------------
+# Coverage
+# ----------------------------------------------------------------------------
+
+coverage: export TEST_SIM_BUILD       = $(COVERAGE_BUILD)
+coverage: export TEST_SIM_RUN         = $(COVERAGE_RUN)
+coverage: export TEST_SIM_PARAM       = $(COVSIM_PARAM)
+coverage: export TEST_SIM_DEFINE      = $(COVSIM_DEFINE)
+coverage: export TEST_SIM_RANDOM_INIT = $(COVSIM_RANDOM_INIT)
+
+# Data files of an earlier run are removed so that a seed which stops writing
+# one is caught. The summary runs even after a failed test and the target then
+# fails with the tests' own status. A source edited during the run fails the
+# summary, because the testbenches would then count different versions of it.
+coverage:
+	@mkdir -p $(COVERAGE_DIR)
+	@find $(COVERAGE_DIR) -name coverage.dat -delete
+	@rm -f $(COVERAGE_DIR)/results.json $(COVERAGE_DIR)/merged.* $(COVERAGE_DIR)/summary.txt $(COVERAGE_DIR)/holes.txt
+	@touch $(COVERAGE_DIR)/started
+	status=0; { $(RUN_TESTS); } || status=$$?; \
+	cd $(ROOT) && $(PYTHON) scripts/coverage_summary.py --results $(COVERAGE_DIR)/results.json \
+	    --started $(COVERAGE_DIR)/started \
+	    --out $(COVERAGE_DIR) --merge '$(COVERAGE_MERGE)' --files $(default_FILES) \
+	    --exclusions $(COVERAGE_EXCLUSIONS) --target $(COVERAGE_TARGET) --gate $(COVERAGE_GATE); \
+	exit $$status
+
+# ----------------------------------------------------------------------------
 # Protocol models, outside CI
 # ----------------------------------------------------------------------------
 
 model:
 	cd $(ROOT) && bash dv/murphi/run.sh $(BUILD_DIR)/murphi
+
+# ----------------------------------------------------------------------------
+# Formal proofs
+# ----------------------------------------------------------------------------
+
+FORMAL_DIR      = $(BUILD_DIR)/formal
+FORMAL_TARGETS := xbar vseq evt
+FORMAL_TASKS   := prove cover
+
+.PHONY: formal
+
+# Every target runs every task, and the summary lists each result
+formal:
+	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
+	@cd $(ROOT)/dv/formal && failed=""; \
+	for target in $(FORMAL_TARGETS); do \
+	    for task in $(FORMAL_TASKS); do \
+	        if $(call FORMAL,mbp_$$target.sby,$(FORMAL_DIR)/$${target},$$task) > $(FORMAL_DIR)/$${target}_$$task.log 2>&1; then \
+	            result=pass; \
+	        else \
+	            result=fail; failed="$$failed $${target}_$$task"; \
+	        fi; \
+	        printf '%-14s %-6s %s\n' "$$target" "$$task" "$$result" | tee -a $(FORMAL_DIR)/summary.txt; \
+	    done; \
+	done; \
+	test -z "$$failed" || { echo "formal: failed:$$failed"; exit 1; }
 
 # ----------------------------------------------------------------------------
 # Mutants
