@@ -37,6 +37,18 @@ module mbp_calu
   typedef logic signed [ALU_ACC_W-1:0] acc_t;
   typedef logic signed [DUMP_W-1:0] wide_t;
 
+  localparam int unsigned SPLIT_W = DUMP_W / 2;
+  localparam int unsigned UPPER_W = DUMP_W - SPLIT_W;
+  localparam int unsigned LOW_W = PRE_W - 1;
+  localparam int unsigned HIGH_W = ALU_ACC_W - LOW_W;
+  localparam logic [HIGH_W-1:0] HIGH_MAX = {1'b0, {(HIGH_W - 1) {1'b1}}};
+  localparam logic [HIGH_W-1:0] HIGH_MIN = {1'b1, {(HIGH_W - 1) {1'b0}}};
+
+  typedef struct packed {
+    logic ovf;
+    acc_t value;
+  } acc_update_t;
+
   // ==========================================================================
   // Arithmetic helpers
   // ==========================================================================
@@ -60,19 +72,71 @@ module mbp_calu
     return value[IQ_W-1:0];
   endfunction
 
+  // Four-lane sum. Two carry-save rows feed a carry-select add, because its
+  // halves still fit the cycle when synthesis builds them as ripple chains.
+  function automatic wide_t lane_sum(input acc_t a, input acc_t b, input acc_t c, input acc_t d);
+    wide_t               sum0;
+    wide_t               carry0;
+    wide_t               sum1;
+    wide_t               carry1;
+    logic  [  SPLIT_W:0] low;
+    logic  [UPPER_W-1:0] upper;
+    logic  [UPPER_W-1:0] upper_carried;
+    sum0 = wide_t'(a) ^ wide_t'(b) ^ wide_t'(c);
+    carry0 = ((wide_t'(a) & wide_t'(b)) | (wide_t'(a) & wide_t'(c)) |
+              (wide_t'(b) & wide_t'(c))) << 1;
+    sum1 = sum0 ^ carry0 ^ wide_t'(d);
+    carry1 = ((sum0 & carry0) | (sum0 & wide_t'(d)) | (carry0 & wide_t'(d))) << 1;
+    low = {1'b0, sum1[SPLIT_W-1:0]} + {1'b0, carry1[SPLIT_W-1:0]};
+    upper = sum1[DUMP_W-1:SPLIT_W] + carry1[DUMP_W-1:SPLIT_W];
+    upper_carried = sum1[DUMP_W-1:SPLIT_W] + carry1[DUMP_W-1:SPLIT_W] + UPPER_W'(1);
+    return {low[SPLIT_W] ? upper_carried : upper, low[SPLIT_W-1:0]};
+  endfunction
+
+  // Saturating accumulate. The term moves the upper bits by one at most, and
+  // they are taken from the old value, one up or one down. An overflow then
+  // follows from those bits and the low carry, ahead of the full sum.
+  function automatic acc_update_t accumulate(input acc_t base, input pre_t term);
+    logic        [   LOW_W:0] low;
+    logic        [HIGH_W-1:0] high;
+    logic                     carry;
+    logic                     negative;
+    acc_update_t              result;
+    low          = {1'b0, base[LOW_W-1:0]} + {1'b0, term[LOW_W-1:0]};
+    high         = base[ALU_ACC_W-1:LOW_W];
+    carry        = low[LOW_W];
+    negative     = term[PRE_W-1];
+    result.ovf   = 1'b0;
+    result.value = {high, low[LOW_W-1:0]};
+    if (carry && !negative) begin
+      result.value[ALU_ACC_W-1:LOW_W] = high + HIGH_W'(1);
+      if (high == HIGH_MAX) begin
+        result.ovf   = 1'b1;
+        result.value = {1'b0, {(ALU_ACC_W - 1) {1'b1}}};
+      end
+    end else if (!carry && negative) begin
+      result.value[ALU_ACC_W-1:LOW_W] = high - HIGH_W'(1);
+      if (high == HIGH_MIN) begin
+        result.ovf   = 1'b1;
+        result.value = {1'b1, {(ALU_ACC_W - 1) {1'b0}}};
+      end
+    end
+    return result;
+  endfunction
+
   // ==========================================================================
   // Stage 1 rotations, sums and compares
   // ==========================================================================
-  logic                    s1_valid_q;
-  vstep_t                  s1_step_q;
-  step_codes_t             s1_codes_q;
-  logic        [LANES-1:0] s1_mask_q;
-  pre_t                    s1_re_q    [LANES];
-  pre_t                    s1_im_q    [LANES];
-  part_t                   s1_neg_re_q[LANES];
-  part_t                   s1_neg_im_q[LANES];
-  pre_t                    pre_re     [LANES];
-  pre_t                    pre_im     [LANES];
+  logic   s1_valid_q;
+  logic   s1_corr_q;
+  vstep_t s1_step_q;
+  code_t  s1_codes_q [LANES] [ALU_ACCS];
+  pre_t   s1_re_q    [LANES];
+  pre_t   s1_im_q    [LANES];
+  part_t  s1_neg_re_q[LANES];
+  part_t  s1_neg_im_q[LANES];
+  pre_t   pre_re     [LANES];
+  pre_t   pre_im     [LANES];
 
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
@@ -172,16 +236,21 @@ module mbp_calu
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       s1_valid_q <= 1'b0;
+      s1_corr_q  <= 1'b0;
     end else begin
       s1_valid_q <= lane_valid_i;
+      s1_corr_q  <= lane_valid_i && (lane_step_i.op == 7'(ALU_CORR));
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (lane_valid_i) begin
-      s1_step_q  <= lane_step_i;
-      s1_codes_q <= lane_codes_i;
-      s1_mask_q  <= lane_mask_i;
+      s1_step_q <= lane_step_i;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        for (int unsigned j = 0; j < ALU_ACCS; j++) begin
+          s1_codes_q[l][j] <= lane_codes_i[(lane_step_i.mode==LOAD_BCAST)?0 : l%HALF][j];
+        end
+      end
       for (int unsigned l = 0; l < LANES; l++) begin
         if (lane_mask_i[l]) begin
           s1_re_q[l]     <= pre_re[l];
@@ -214,32 +283,70 @@ module mbp_calu
   // ==========================================================================
   // Stage 2 accumulators
   // ==========================================================================
-  acc_t                              acc_re_q    [LANES][ALU_ACCS];
-  acc_t                              acc_im_q    [LANES][ALU_ACCS];
-  acc_t                              acc_re_next [LANES][ALU_ACCS];
-  acc_t                              acc_im_next [LANES][ALU_ACCS];
+  acc_t                              acc_re_q     [LANES][ALU_ACCS];
+  acc_t                              acc_im_q     [LANES][ALU_ACCS];
+  acc_t                              acc_re_next  [LANES][ALU_ACCS];
+  acc_t                              acc_im_next  [LANES][ALU_ACCS];
   logic [   LANES-1:0][ALU_ACCS-1:0] acc_write;
   logic [   LANES-1:0][ALU_ACCS-1:0] dump_clear;
+  logic [   LANES-1:0][ALU_ACCS-1:0] acc_enable_q;
+  logic [   LANES-1:0][ALU_ACCS-1:0] acc_clear_q;
   logic [ALU_ACCS-1:0]               ovf_set;
-  logic                              corr_update;
+  logic                              corr_dump;
 
-  assign corr_update = s1_valid_q && (s1_step_q.op == 7'(ALU_CORR));
+  assign corr_dump = s1_corr_q && s1_step_q.dump;
+
+  // Dumped accumulators, decoded with the step that ends the period
+  always_comb begin
+    dump_clear = '0;
+    if (corr_dump) begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        for (int unsigned j = 0; j < ALU_ACCS; j++) begin
+          if (s1_step_q.mode == LOAD_BCAST) begin
+            dump_clear[l][j] = (s1_step_q.dump_acc == CTX_W'(j));
+          end else begin
+            dump_clear[l][j] = (l < HALF) || (s1_step_q.mode == LOAD_TWO);
+          end
+        end
+      end
+    end
+  end
+
+  // Enables and clears are registered per accumulator one cycle ahead,
+  // because a single flag would fan out to every accumulator bit. The dump
+  // reads the accumulators one cycle after their last update and clears them
+  // in the same cycle, merged with any update of the next step.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      acc_enable_q <= '0;
+      acc_clear_q  <= '0;
+    end else begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        for (int unsigned j = 0; j < ALU_ACCS; j++) begin
+          acc_enable_q[l][j] <= lane_valid_i && (lane_step_i.op == 7'(ALU_CORR)) &&
+                                lane_mask_i[l] && lane_step_i.acc_en[j];
+          acc_clear_q[l][j] <= (lane_valid_i && (lane_step_i.op == 7'(ALU_CORR)) &&
+                                lane_step_i.clear) || dump_clear[l][j];
+        end
+      end
+    end
+  end
 
   always_comb begin
     ovf_set = '0;
     for (int unsigned l = 0; l < LANES; l++) begin
       for (int unsigned j = 0; j < ALU_ACCS; j++) begin
-        code_t                     code_lj;
-        pre_t                      term_re;
-        pre_t                      term_im;
-        logic                      enable;
-        logic                      clear;
-        acc_t                      base_re;
-        acc_t                      base_im;
-        logic signed [ALU_ACC_W:0] sum_re;
-        logic signed [ALU_ACC_W:0] sum_im;
+        code_t       code_lj;
+        pre_t        term_re;
+        pre_t        term_im;
+        logic        enable;
+        logic        clear;
+        acc_t        base_re;
+        acc_t        base_im;
+        acc_update_t update_re;
+        acc_update_t update_im;
 
-        code_lj = s1_codes_q[(s1_step_q.mode==LOAD_BCAST)?0 : l%HALF][j];
+        code_lj = s1_codes_q[l][j];
         case (code_lj.rot)
           2'd0: begin
             term_re = s1_re_q[l];
@@ -263,24 +370,17 @@ module mbp_calu
           term_im = '0;
         end
 
-        enable = corr_update && s1_mask_q[l] && s1_step_q.acc_en[j];
-        clear = (corr_update && s1_step_q.clear) || dump_clear[l][j];
-        base_re = clear ? '0 : acc_re_q[l][j];
-        base_im = clear ? '0 : acc_im_q[l][j];
-        sum_re = (ALU_ACC_W + 1)'(base_re) + (ALU_ACC_W + 1)'(term_re);
-        sum_im = (ALU_ACC_W + 1)'(base_im) + (ALU_ACC_W + 1)'(term_im);
+        enable            = acc_enable_q[l][j];
+        clear             = acc_clear_q[l][j];
+        base_re           = clear ? '0 : acc_re_q[l][j];
+        base_im           = clear ? '0 : acc_im_q[l][j];
+        update_re         = accumulate(base_re, term_re);
+        update_im         = accumulate(base_im, term_im);
 
-        acc_write[l][j] = enable || clear;
-        acc_re_next[l][j] = enable ? sum_re[ALU_ACC_W-1:0] : '0;
-        acc_im_next[l][j] = enable ? sum_im[ALU_ACC_W-1:0] : '0;
-        if (enable && (sum_re[ALU_ACC_W] != sum_re[ALU_ACC_W-1])) begin
-          acc_re_next[l][j] = {sum_re[ALU_ACC_W], {(ALU_ACC_W - 1) {!sum_re[ALU_ACC_W]}}};
-          ovf_set[j]        = 1'b1;
-        end
-        if (enable && (sum_im[ALU_ACC_W] != sum_im[ALU_ACC_W-1])) begin
-          acc_im_next[l][j] = {sum_im[ALU_ACC_W], {(ALU_ACC_W - 1) {!sum_im[ALU_ACC_W]}}};
-          ovf_set[j]        = 1'b1;
-        end
+        acc_write[l][j]   = enable || clear;
+        acc_re_next[l][j] = enable ? update_re.value : '0;
+        acc_im_next[l][j] = enable ? update_im.value : '0;
+        if (enable && (update_re.ovf || update_im.ovf)) ovf_set[j] = 1'b1;
       end
     end
   end
@@ -309,53 +409,51 @@ module mbp_calu
   // ==========================================================================
   // Dump read and lane reduction
   // ==========================================================================
-  logic                 dump_q;
-  vstep_t               dump_step_q;
-  wide_t                buffer_re_q [DUMP_ENTRIES];
-  wide_t                buffer_im_q [DUMP_ENTRIES];
-  wide_t                reduce_re   [DUMP_ENTRIES];
-  wide_t                reduce_im   [DUMP_ENTRIES];
-  logic   [COUNT_W-1:0] dump_groups;
+  logic                  dump_q;
+  vstep_t                dump_step_q;
+  logic                  dump_bcast_q;
+  logic   [ALU_ACCS-1:0] dump_pick_q;
+  wide_t                 buffer_re_q  [DUMP_ENTRIES];
+  wide_t                 buffer_im_q  [DUMP_ENTRIES];
+  wide_t                 reduce_re    [DUMP_ENTRIES];
+  wide_t                 reduce_im    [DUMP_ENTRIES];
+  logic   [ COUNT_W-1:0] dump_groups;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       dump_q <= 1'b0;
     end else begin
-      dump_q <= corr_update && s1_step_q.dump;
+      dump_q <= corr_dump;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (corr_update && s1_step_q.dump) dump_step_q <= s1_step_q;
+    if (corr_dump) begin
+      dump_step_q  <= s1_step_q;
+      dump_bcast_q <= (s1_step_q.mode == LOAD_BCAST);
+      dump_pick_q  <= ALU_ACCS'(1) << s1_step_q.dump_acc;
+    end
   end
 
-  // The dump reads the accumulators one cycle after their last update and
-  // clears them in the same cycle, merged with any update of the next step.
+  // Lane sums per stream, or one accumulator of every lane in BCAST
   always_comb begin
-    dump_clear = '0;
-    for (int unsigned e = 0; e < DUMP_ENTRIES; e++) begin
-      reduce_re[e] = '0;
-      reduce_im[e] = '0;
+    for (int unsigned j = 0; j < ALU_ACCS; j++) begin
+      reduce_re[j] = lane_sum(acc_re_q[0][j], acc_re_q[1][j], acc_re_q[2][j], acc_re_q[3][j]);
+      reduce_im[j] = lane_sum(acc_im_q[0][j], acc_im_q[1][j], acc_im_q[2][j], acc_im_q[3][j]);
+      reduce_re[ALU_ACCS+j] =
+          lane_sum(acc_re_q[4][j], acc_re_q[5][j], acc_re_q[6][j], acc_re_q[7][j]);
+      reduce_im[ALU_ACCS+j] =
+          lane_sum(acc_im_q[4][j], acc_im_q[5][j], acc_im_q[6][j], acc_im_q[7][j]);
     end
-    if (dump_step_q.mode == LOAD_BCAST) begin
+    if (dump_bcast_q) begin
       for (int unsigned k = 0; k < LANES; k++) begin
-        reduce_re[k] = wide_t'(acc_re_q[k][dump_step_q.dump_acc]);
-        reduce_im[k] = wide_t'(acc_im_q[k][dump_step_q.dump_acc]);
-        dump_clear[k][dump_step_q.dump_acc] = dump_q;
-      end
-    end else begin
-      for (int unsigned j = 0; j < ALU_ACCS; j++) begin
-        reduce_re[j] = wide_t'(acc_re_q[0][j]) + wide_t'(acc_re_q[1][j]) +
-                       wide_t'(acc_re_q[2][j]) + wide_t'(acc_re_q[3][j]);
-        reduce_im[j] = wide_t'(acc_im_q[0][j]) + wide_t'(acc_im_q[1][j]) +
-                       wide_t'(acc_im_q[2][j]) + wide_t'(acc_im_q[3][j]);
-        reduce_re[ALU_ACCS+j] = wide_t'(acc_re_q[4][j]) + wide_t'(acc_re_q[5][j]) +
-                                wide_t'(acc_re_q[6][j]) + wide_t'(acc_re_q[7][j]);
-        reduce_im[ALU_ACCS+j] = wide_t'(acc_im_q[4][j]) + wide_t'(acc_im_q[5][j]) +
-                                wide_t'(acc_im_q[6][j]) + wide_t'(acc_im_q[7][j]);
-        for (int unsigned l = 0; l < HALF; l++) begin
-          dump_clear[l][j]      = dump_q;
-          dump_clear[l+HALF][j] = dump_q && (dump_step_q.mode == LOAD_TWO);
+        reduce_re[k] = '0;
+        reduce_im[k] = '0;
+        for (int unsigned j = 0; j < ALU_ACCS; j++) begin
+          if (dump_pick_q[j]) begin
+            reduce_re[k] = reduce_re[k] | wide_t'(acc_re_q[k][j]);
+            reduce_im[k] = reduce_im[k] | wide_t'(acc_im_q[k][j]);
+          end
         end
       end
     end

@@ -34,6 +34,11 @@ module mbp_vseq
   localparam int unsigned QPTR_W = $clog2(VQ_DEPTH);
   localparam int unsigned QCNT_W = QPTR_W + 1;
   localparam logic [COUNT_W-1:0] NO_STORE = '1;
+  localparam int unsigned REACH_W = 4;
+  localparam int unsigned REACH_N = 1 << REACH_W;
+
+  // Cycles from the dump latency up to the last first-store value below NO_STORE
+  localparam int unsigned DUMP_ROOM = (1 << COUNT_W) - 2 - DUMP_LAT;
 
   // ==========================================================================
   // Types
@@ -66,10 +71,35 @@ module mbp_vseq
     logic [COUNT_W-1:0] dump_len;
   } info_t;
 
+  // Configuration facts that do not depend on the operation
+  typedef struct packed {
+    logic [1:0]          log_a;
+    logic [1:0]          log_b;
+    logic [1:0]          log_c;
+    logic                bad_a;
+    logic                bad_b;
+    logic                bad_s;
+    logic                same_ab;
+    logic                same_as;
+    logic                same_bs;
+    logic                period_big;
+    logic                bcast_bad;
+    logic [REACH_N-1:0]  reach;
+    logic [PERIOD_W-1:0] period;
+  } cfg_info_t;
+
   typedef struct packed {
     logic               valid;
     logic [ITCM_AW-1:0] pc;
   } retire_t;
+
+  // Step of a starting or of a running operation
+  typedef struct packed {
+    logic                last;
+    logic [2:0]          count;
+    logic [PERIOD_W-1:0] phase_sum;
+    logic                dump;
+  } plan_t;
 
   // ==========================================================================
   // Decode and rate rule
@@ -77,42 +107,68 @@ module mbp_vseq
 
   // The decode reads some fields of whole words and records
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic info_t decode(input vinstr_t instr, input cfg_t cfg);
-    info_t                       info;
-    logic                        two;
-    logic         [PERIOD_W-1:0] period;
-    logic         [         2:0] rate_min;
-    logic         [         2:0] rate;
-    logic         [         2:0] log_r;
-    logic                        paced;
-    logic                        found;
-    logic         [  BANK_W-1:0] bank_a;
-    logic         [  BANK_W-1:0] bank_b;
-    logic         [  BANK_W-1:0] bank_s;
-    stream_desc_t                desc_a;
-    stream_desc_t                desc_b;
-    stream_desc_t                desc_s;
-    logic         [        19:0] budget;
-    logic         [        19:0] demand;
-    logic         [        19:0] first_dump;
-    logic         [         1:0] cand_log_e;
-    logic         [         2:0] cand_log_k;
+  function automatic cfg_info_t cfg_decode(input cfg_t cfg);
+    cfg_info_t    info;
+    stream_desc_t desc_a;
+    stream_desc_t desc_b;
+    stream_desc_t desc_s;
+    logic [BANK_W-1:0] bank_a;
+    logic [BANK_W-1:0] bank_b;
+    logic [BANK_W-1:0] bank_s;
+
+    desc_a          = make_desc(cfg.desc_a0, cfg.desc_a1);
+    desc_b          = make_desc(cfg.desc_b0, cfg.desc_b1);
+    desc_s          = make_desc(cfg.desc_s0, cfg.desc_s1);
+    bank_a          = cfg.desc_a0[DESC0_BANK_LSB+:BANK_W];
+    bank_b          = cfg.desc_b0[DESC0_BANK_LSB+:BANK_W];
+    bank_s          = cfg.desc_s0[DESC0_BANK_LSB+:BANK_W];
+
+    info.log_a      = stream_log_rate(desc_a);
+    info.log_b      = stream_log_rate(desc_b);
+    info.log_c      = stream_log_rate(desc_s);
+    info.bad_a      = desc_bad(desc_a);
+    info.bad_b      = desc_bad(desc_b);
+    info.bad_s      = desc_bad(desc_s);
+    info.same_ab    = (bank_a == bank_b);
+    info.same_as    = (bank_a == bank_s);
+    info.same_bs    = (bank_b == bank_s);
+    info.period     = cfg.post[POST_PERIOD_LSB+:PERIOD_W];
+    info.period_big = (info.period > PERIOD_W'(BANK_SAMPLES));
+    info.bcast_bad  = (info.period[2:0] != 3'd0) || (info.period < PERIOD_W'(64));
+
+    // Period at least 2^p
+    for (int unsigned p = 0; p < REACH_N; p++) begin
+      info.reach[p] = ((info.period >> p) != '0);
+    end
+    return info;
+  endfunction
+
+  function automatic info_t decode(input vinstr_t instr, input cfg_info_t cfg);
+    info_t                      info;
+    logic                       two;
+    logic        [         2:0] rate_min;
+    logic        [         2:0] rate;
+    logic        [         2:0] log_r;
+    logic                       paced;
+    logic                       found;
+    logic                       allowed;
+    logic                       dump_fits;
+    logic        [ COUNT_W-1:0] dump_first;
+    logic        [PERIOD_W-1:0] dump_steps;
+    logic        [ REACH_W-1:0] need;
+    logic        [ REACH_W-1:0] have;
+    int unsigned                cand_log_e;
+    int unsigned                cand_log_k;
 
     info        = '0;
     info.is_cfg = (instr.vclass == VCLASS_CFG);
-    period      = cfg.post[POST_PERIOD_LSB+:PERIOD_W];
-    desc_a      = make_desc(cfg.desc_a0, cfg.desc_a1);
-    desc_b      = make_desc(cfg.desc_b0, cfg.desc_b1);
-    desc_s      = make_desc(cfg.desc_s0, cfg.desc_s1);
-    bank_a      = cfg.desc_a0[DESC0_BANK_LSB+:BANK_W];
-    bank_b      = cfg.desc_b0[DESC0_BANK_LSB+:BANK_W];
-    bank_s      = cfg.desc_s0[DESC0_BANK_LSB+:BANK_W];
 
     // Streams of the operation
     if (IS_MAC) begin
       info.use_b = (instr.func == 7'(MAC_CMAC)) || (instr.func == 7'(MAC_CMUL)) ||
                    (instr.func == 7'(MAC_BFLY));
-      info.dumps = ((instr.func == 7'(MAC_CMAC)) || (instr.func == 7'(MAC_MAG2))) && (period != '0);
+      info.dumps = ((instr.func == 7'(MAC_CMAC)) || (instr.func == 7'(MAC_MAG2))) &&
+                   (cfg.period != '0);
       info.elem  = (instr.func == 7'(MAC_CMUL)) || (instr.func == 7'(MAC_BFLY)) ||
                    (instr.func == 7'(MAC_COPY));
       log_r = 3'd2;
@@ -122,36 +178,44 @@ module mbp_vseq
       info.bcast = (instr.func == 7'(ALU_CORR)) && (instr.mods[VMOD_LOAD_LSB+:2] == LOAD_BCAST);
       info.elem  = (instr.func != 7'(ALU_CORR));
       info.use_b = two || (instr.mods[VMOD_LOAD_LSB+:2] == LOAD_OPND);
-      info.dumps = (instr.func == 7'(ALU_CORR)) && (period != '0);
+      info.dumps = (instr.func == 7'(ALU_CORR)) && (cfg.period != '0);
       log_r      = two ? 3'd4 : 3'd3;
     end
     info.use_s = info.elem || info.dumps;
-    info.log_c = stream_log_rate(desc_s);
+    info.log_c = cfg.log_c;
 
     // Slowest stream, as an index into 4, 2, 1, 1/2, ..., 1/16
-    rate_min   = 3'd2 - {1'b0, stream_log_rate(desc_a)};
-    if (info.use_b && (3'd2 - {1'b0, stream_log_rate(desc_b)} > rate_min)) begin
-      rate_min = 3'd2 - {1'b0, stream_log_rate(desc_b)};
+    rate_min   = 3'd2 - {1'b0, cfg.log_a};
+    if (info.use_b && (3'd2 - {1'b0, cfg.log_b} > rate_min)) begin
+      rate_min = 3'd2 - {1'b0, cfg.log_b};
     end
-    if (info.elem && (3'd2 - {1'b0, info.log_c} > rate_min)) begin
-      rate_min = 3'd2 - {1'b0, info.log_c};
+    if (info.elem && (3'd2 - {1'b0, cfg.log_c} > rate_min)) begin
+      rate_min = 3'd2 - {1'b0, cfg.log_c};
     end
     if (info.bcast) rate_min = 3'd2;
 
-    // Dump pacing, e x R <= c x k x P with e dividing P
-    paced = info.dumps && !info.bcast;
-    found = 1'b0;
-    rate  = 3'd6;
+    // Dump pacing, e x R <= c x k x P with e dividing P. The budget test
+    // P x c x k >= e x R becomes P >= 2^(need - have), so no shifter is needed.
+    // The slowest rate is taken when no faster one fits.
+    paced      = info.dumps && !info.bcast;
+    found      = 1'b0;
+    rate       = 3'd6;
+    dump_fits  = 1'b0;
+    dump_first = NO_STORE;
     for (int unsigned cand = 0; cand <= 6; cand++) begin
-      cand_log_e = (cand <= 2) ? 2'(2 - cand) : 2'd0;
-      cand_log_k = (cand <= 2) ? 3'd0 : 3'(cand - 2);
-      budget     = 20'(period) << ({1'b0, info.log_c} + cand_log_k);
-      demand     = 20'd1 << ({1'b0, cand_log_e} + log_r);
-      if (!found && (3'(cand) >= rate_min) &&
-          (!paced || ((budget >= demand) &&
-                      ((period & ((PERIOD_W'(1) << cand_log_e) - 1'b1)) == '0)))) begin
+      cand_log_e = (cand <= 2) ? 2 - cand : 0;
+      cand_log_k = (cand <= 2) ? 0 : cand - 2;
+      need = REACH_W'(cand_log_e) + REACH_W'(log_r);
+      have = REACH_W'(cfg.log_c) + REACH_W'(cand_log_k);
+      allowed    = (3'(cand) >= rate_min) &&
+                   (!paced || ((cfg.reach[(need > have) ? need - have : '0]) &&
+                               ((cfg.period & ((PERIOD_W'(1) << cand_log_e) - 1'b1)) == '0)));
+      if (!found && (allowed || (cand == 6))) begin
         found = 1'b1;
-        rate  = 3'(cand);
+        rate = 3'(cand);
+        dump_steps = cfg.period >> cand_log_e;
+        dump_fits = (dump_steps != '0) && (dump_steps <= PERIOD_W'((DUMP_ROOM >> cand_log_k) + 1));
+        dump_first = COUNT_W'(DUMP_LAT) + (COUNT_W'(dump_steps - 1'b1) << cand_log_k);
       end
     end
     info.log_e    = (rate <= 3'd2) ? 2'(3'd2 - rate) : 2'd0;
@@ -159,24 +223,39 @@ module mbp_vseq
     info.dump_len = COUNT_W'(1) << (log_r - {1'b0, info.log_c});
 
     // First store cycle after the start, saturated
-    first_dump = 20'(DUMP_LAT) + ((20'(period >> info.log_e) - 20'd1) << info.log_k);
     if (info.elem) begin
       info.first_store = COUNT_W'(STORE_LAT);
-    end else if (paced && (instr.len >= period) && (first_dump < 20'(NO_STORE))) begin
-      info.first_store = first_dump[COUNT_W-1:0];
+    end else if (paced && (instr.len >= cfg.period) && dump_fits) begin
+      info.first_store = dump_first;
     end else begin
       info.first_store = NO_STORE;
     end
 
     // Configuration errors
-    info.cfg_err = desc_bad(desc_a) || (info.use_b && desc_bad(desc_b)) ||
-        (info.use_s && desc_bad(desc_s)) || (info.use_b && (bank_a == bank_b)) ||
-        (info.use_s && (bank_a == bank_s)) || (info.use_b && info.use_s && (bank_b == bank_s)) ||
-        (period > PERIOD_W'(BANK_SAMPLES)) ||
-        (info.bcast && ((period[2:0] != 3'd0) || (period < PERIOD_W'(64))));
+    info.cfg_err = cfg.bad_a || (info.use_b && cfg.bad_b) || (info.use_s && cfg.bad_s) ||
+        (info.use_b && cfg.same_ab) || (info.use_s && cfg.same_as) ||
+        (info.use_b && info.use_s && cfg.same_bs) || cfg.period_big ||
+        (info.bcast && cfg.bcast_bad);
     return info;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Size of one step, its place in the dump period and whether it dumps
+  function automatic plan_t plan_step(input logic [VLEN_W-1:0] remaining, input logic [1:0] log_e,
+                                      input logic [PERIOD_W-1:0] phase,
+                                      input logic [PERIOD_W-1:0] period, input logic paced,
+                                      input logic bcast, input logic [1:0] laps);
+    plan_t       plan;
+    logic  [2:0] size;
+    logic        bcast_dump;
+    size           = 3'd1 << log_e;
+    plan.last      = (remaining <= VLEN_W'(size));
+    plan.count     = plan.last ? remaining[2:0] : size;
+    plan.phase_sum = phase + PERIOD_W'(plan.count);
+    bcast_dump     = bcast && (laps == 2'd2) && (phase < PERIOD_W'(64)) && (phase[2:0] == 3'd0);
+    plan.dump      = (paced && (plan.phase_sum == period)) || bcast_dump;
+    return plan;
+  endfunction
 
   // ==========================================================================
   // Queue
@@ -186,7 +265,9 @@ module mbp_vseq
   logic    [QPTR_W-1:0] wr_q;
   logic    [QCNT_W-1:0] level_q;
   logic    [QCNT_W-1:0] level_after_pop;
+  vinstr_t              head_q;
   vinstr_t              head;
+  vinstr_t              stay_head;
   vinstr_t              next_head;
   logic                 head_valid;
   logic                 pop;
@@ -194,11 +275,20 @@ module mbp_vseq
   logic                 faulted_q;
   logic                 fault_now;
 
-  assign head = queue_q[rd_q];
+  assign head = head_q;
   assign head_valid = (level_q != '0);
   assign level_after_pop = level_q - QCNT_W'(pop);
   assign push_ok = vq.push && !faulted_q && !fault_now && (level_after_pop != QCNT_W'(VQ_DEPTH));
-  assign next_head = (level_after_pop == '0) ? vq.instr : queue_q[rd_q+QPTR_W'(pop)];
+
+  // Head of the next cycle without a start and with one. The head entry is
+  // also held in a register of its own, so that the start rule and the decode
+  // do not wait for a read of the queue.
+  assign stay_head = (level_q == '0) ? vq.instr : head_q;
+  assign next_head = (level_q == QCNT_W'(1)) ? vq.instr : queue_q[rd_q+QPTR_W'(1)];
+
+  always_ff @(posedge clk_i) begin
+    head_q <= pop ? next_head : stay_head;
+  end
 
   always_ff @(posedge clk_i) begin
     if (push_ok) queue_q[wr_q] <= vq.instr;
@@ -233,68 +323,107 @@ module mbp_vseq
   // ==========================================================================
   // Configuration registers
   // ==========================================================================
-  cfg_t  cfg_q;
-  cfg_t  cfg_next;
-  info_t head_info_q;
-  logic  cfg_start;
+  cfg_t                      cfg_q;
+  cfg_t                      cfg_head;
+  cfg_t                      cfg_next;
+  cfg_info_t                 cfg_info;
+  info_t                     stay_info_q;
+  info_t                     next_info_q;
+  logic                      popped_q;
+  info_t                     head_info;
+  logic                      cfg_start;
+  logic      [NUM_BANKS-1:0] bank_a_hot_q;
+  logic      [NUM_BANKS-1:0] bank_b_hot_q;
+  logic      [NUM_BANKS-1:0] bank_s_hot_q;
 
   assign cfg_start = head_valid && (head.vclass == VCLASS_CFG) && !fault_now;
 
+  // A configuration write at the head is applied here even in a fault
+  // cycle, so that the decode below does not wait for the start decision.
+  // The queue is emptied after a fault, and that decode is never used.
   always_comb begin
-    cfg_next = cfg_q;
-    if (cfg_start) begin
+    cfg_head = cfg_q;
+    if (head_valid && (head.vclass == VCLASS_CFG)) begin
       case (head.func)
-        7'(VCFG_DESC_A0): cfg_next.desc_a0 = head.data;
-        7'(VCFG_DESC_A1): cfg_next.desc_a1 = head.data;
-        7'(VCFG_DESC_B0): cfg_next.desc_b0 = head.data;
-        7'(VCFG_DESC_B1): cfg_next.desc_b1 = head.data;
-        7'(VCFG_DESC_S0): cfg_next.desc_s0 = head.data;
-        7'(VCFG_DESC_S1): cfg_next.desc_s1 = head.data;
-        7'(VCFG_POST):    cfg_next.post = head.data;
-        7'(VCFG_CODE):    cfg_next.code = head.data;
-        7'(VCFG_CTXBASE): cfg_next.ctx_base = head.data[CTX_W-1:0];
+        7'(VCFG_DESC_A0): cfg_head.desc_a0 = head.data;
+        7'(VCFG_DESC_A1): cfg_head.desc_a1 = head.data;
+        7'(VCFG_DESC_B0): cfg_head.desc_b0 = head.data;
+        7'(VCFG_DESC_B1): cfg_head.desc_b1 = head.data;
+        7'(VCFG_DESC_S0): cfg_head.desc_s0 = head.data;
+        7'(VCFG_DESC_S1): cfg_head.desc_s1 = head.data;
+        7'(VCFG_POST):    cfg_head.post = head.data;
+        7'(VCFG_CODE):    cfg_head.code = head.data;
+        7'(VCFG_CTXBASE): cfg_head.ctx_base = head.data[CTX_W-1:0];
         default:          ;
       endcase
     end
   end
 
+  assign cfg_next = cfg_start ? cfg_head : cfg_q;
+  assign cfg_info = cfg_decode(cfg_head);
+
+  // Both possible heads are decoded and registered, and the start of this
+  // cycle picks one in the next. A pick ahead of the registers would put the
+  // whole decode behind the start decision.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      cfg_q       <= '0;
-      head_info_q <= '0;
+      cfg_q        <= '0;
+      stay_info_q  <= '0;
+      next_info_q  <= '0;
+      popped_q     <= 1'b0;
+      bank_a_hot_q <= NUM_BANKS'(1);
+      bank_b_hot_q <= NUM_BANKS'(1);
+      bank_s_hot_q <= NUM_BANKS'(1);
     end else begin
-      cfg_q       <= cfg_next;
-      head_info_q <= decode(next_head, cfg_next);
+      cfg_q        <= cfg_next;
+      stay_info_q  <= decode(stay_head, cfg_info);
+      next_info_q  <= decode(next_head, cfg_info);
+      popped_q     <= pop;
+      bank_a_hot_q <= NUM_BANKS'(1) << cfg_next.desc_a0[DESC0_BANK_LSB+:BANK_W];
+      bank_b_hot_q <= NUM_BANKS'(1) << cfg_next.desc_b0[DESC0_BANK_LSB+:BANK_W];
+      bank_s_hot_q <= NUM_BANKS'(1) << cfg_next.desc_s0[DESC0_BANK_LSB+:BANK_W];
     end
   end
+
+  assign head_info = popped_q ? next_info_q : stay_info_q;
 
   // ==========================================================================
   // Start rule
   // ==========================================================================
-  logic [COUNT_W-1:0] bank_count_q   [NUM_BANKS];
-  logic [COUNT_W-1:0] store_count_q;
-  logic               read_busy_q;
-  logic               sched_active_q;
-  logic               op_ready;
-  logic               op_start;
-  logic               cfg_fault;
-  logic [ BANK_W-1:0] head_bank_a;
-  logic [ BANK_W-1:0] head_bank_b;
-  logic [ BANK_W-1:0] head_bank_s;
+  logic [  COUNT_W-1:0] bank_count_q    [NUM_BANKS];
+  logic [  COUNT_W-1:0] store_count_q;
+  logic                 read_busy_q;
+  logic                 sched_active_q;
+  logic                 op_ready;
+  logic                 op_start;
+  logic                 cfg_fault;
+  logic [   BANK_W-1:0] head_bank_a;
+  logic [   BANK_W-1:0] head_bank_b;
+  logic [   BANK_W-1:0] head_bank_s;
+  logic [NUM_BANKS-1:0] bank_read_free;
+  logic [NUM_BANKS-1:0] bank_store_free;
 
   assign head_bank_a = cfg_q.desc_a0[DESC0_BANK_LSB+:BANK_W];
   assign head_bank_b = cfg_q.desc_b0[DESC0_BANK_LSB+:BANK_W];
   assign head_bank_s = cfg_q.desc_s0[DESC0_BANK_LSB+:BANK_W];
 
-  assign op_ready = head_valid && !head_info_q.is_cfg && !sched_active_q && !read_busy_q &&
-                    (bank_count_q[head_bank_a] <= COUNT_W'(1)) &&
-                    (!head_info_q.use_b || (bank_count_q[head_bank_b] <= COUNT_W'(1))) &&
-                    (!head_info_q.use_s || (bank_count_q[head_bank_s] <= head_info_q.first_store)) &&
-                    (store_count_q <= head_info_q.first_store);
+  // Each bank is compared first and the configured banks then pick a result
+  always_comb begin
+    for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+      bank_read_free[b]  = (bank_count_q[b] <= COUNT_W'(1));
+      bank_store_free[b] = (bank_count_q[b] <= head_info.first_store);
+    end
+  end
+
+  assign op_ready = head_valid && !head_info.is_cfg && !sched_active_q && !read_busy_q &&
+                    ((bank_a_hot_q & bank_read_free) != '0) &&
+                    (!head_info.use_b || ((bank_b_hot_q & bank_read_free) != '0)) &&
+                    (!head_info.use_s || ((bank_s_hot_q & bank_store_free) != '0)) &&
+                    (store_count_q <= head_info.first_store);
 
   // Nothing starts in a cycle that reports a refused step
   assign op_start = op_ready && !refused_i && !faulted_q;
-  assign cfg_fault = op_start && head_info_q.cfg_err;
+  assign cfg_fault = op_start && head_info.cfg_err;
   assign pop = op_start || cfg_start;
   assign fault_now = !faulted_q && (refused_i || cfg_fault);
   assign flush_o = fault_now;
@@ -333,11 +462,13 @@ module mbp_vseq
   logic                  elem_q;
   logic                  elem_cur;
   logic                  decide;
-  logic   [         2:0] step_size;
+  plan_t                 start_plan;
+  plan_t                 run_plan;
+  logic   [PERIOD_W-1:0] start_period;
+  logic   [PERIOD_W-1:0] start_phase;
   logic   [         2:0] step_count;
   logic                  step_last;
   logic                  step_dump;
-  logic                  step_bcast_dump;
 
   // Operation attributes as latched at the start
   always_comb begin
@@ -348,7 +479,7 @@ module mbp_vseq
       op_cur.op   = head.func;
       op_cur.csrc = code_src_e'(head.mods[VMOD_CSRC_LSB+:2]);
       if (IS_MAC) begin
-        op_cur.mode  = head_info_q.use_b ? LOAD_OPND : LOAD_ONE;
+        op_cur.mode  = head_info.use_b ? LOAD_OPND : LOAD_ONE;
         op_cur.csrc  = CSRC_INSTR;
         op_cur.conj  = head.mods[VMOD_MAC_CONJ];
         op_cur.clear = head.mods[VMOD_MAC_CLR];
@@ -357,9 +488,9 @@ module mbp_vseq
         op_cur.conj  = head.operand[VOPND_CONJ];
         op_cur.clear = head.mods[VMOD_CLR];
       end
-      op_cur.use_b      = head_info_q.use_b;
-      op_cur.store      = head_info_q.elem;
-      op_cur.log_c      = head_info_q.log_c;
+      op_cur.use_b      = head_info.use_b;
+      op_cur.store      = head_info.elem;
+      op_cur.log_c      = head_info.log_c;
       op_cur.shift      = cfg_q.post[POST_SHIFT_LSB+:POST_SHIFT_W];
       op_cur.code_instr = cfg_q.code[ALU_ACCS*CODE_W-1:0];
       op_cur.ctx_base   = cfg_q.ctx_base;
@@ -373,33 +504,45 @@ module mbp_vseq
     end
   end
 
+  assign start_period = cfg_q.post[POST_PERIOD_LSB+:PERIOD_W];
+
+  // A broadcast period counts n - 6 modulo P, from -6
+  assign start_phase = head_info.bcast ? start_period - PERIOD_W'(6) : '0;
+
   assign remaining_cur = op_start ? head.len : remaining_q;
-  assign log_e_cur = op_start ? head_info_q.log_e : log_e_q;
-  assign log_k_cur = op_start ? head_info_q.log_k : log_k_q;
-  assign period_cur = op_start ? cfg_q.post[POST_PERIOD_LSB+:PERIOD_W] : period_q;
-  assign bcast_cur = op_start ? head_info_q.bcast : bcast_q;
-  assign paced_cur = op_start ? (head_info_q.dumps && !head_info_q.bcast) : paced_q;
-  assign elem_cur = op_start ? head_info_q.elem : elem_q;
-  assign dump_len_cur = op_start ? head_info_q.dump_len : dump_len_q;
+  assign log_e_cur = op_start ? head_info.log_e : log_e_q;
+  assign log_k_cur = op_start ? head_info.log_k : log_k_q;
+  assign period_cur = op_start ? start_period : period_q;
+  assign bcast_cur = op_start ? head_info.bcast : bcast_q;
+  assign paced_cur = op_start ? (head_info.dumps && !head_info.bcast) : paced_q;
+  assign elem_cur = op_start ? head_info.elem : elem_q;
+  assign dump_len_cur = op_start ? head_info.dump_len : dump_len_q;
   assign dumped_cur = op_start ? 1'b0 : dumped_q;
   assign dump_end_cur = op_start ? '0 : dump_end_q;
   assign element_cur = op_start ? '0 : element_q;
   assign laps_cur = op_start ? 2'd0 : laps_q;
 
-  // A broadcast period counts n - 6 modulo P, from -6
-  assign phase_cur = !op_start ? phase_q :
-                     head_info_q.bcast ? cfg_q.post[POST_PERIOD_LSB+:PERIOD_W] - PERIOD_W'(6) : '0;
+  assign phase_cur = op_start ? start_phase : phase_q;
 
-  assign decide     = (op_start && !head_info_q.cfg_err) ||
+  assign decide     = (op_start && !head_info.cfg_err) ||
                       (sched_active_q && (wait_q == '0) && !fault_now);
-  assign step_size = 3'd1 << log_e_cur;
-  assign step_last = (remaining_cur <= VLEN_W'(step_size));
-  assign step_count = step_last ? remaining_cur[2:0] : step_size;
-  assign phase_sum = phase_cur + PERIOD_W'(step_count);
 
-  assign step_bcast_dump = bcast_cur && (laps_cur == 2'd2) && (phase_cur < PERIOD_W'(64)) &&
-                           (phase_cur[2:0] == 3'd0);
-  assign step_dump = (paced_cur && (phase_sum == period_cur)) || step_bcast_dump;
+  // The start decision arrives late, so the step is planned both ways
+  assign start_plan = plan_step(
+      head.len,
+      head_info.log_e,
+      start_phase,
+      start_period,
+      head_info.dumps && !head_info.bcast,
+      head_info.bcast,
+      2'd0
+  );
+  assign run_plan = plan_step(remaining_q, log_e_q, phase_q, period_q, paced_q, bcast_q, laps_q);
+
+  assign step_last = op_start ? start_plan.last : run_plan.last;
+  assign step_count = op_start ? start_plan.count : run_plan.count;
+  assign phase_sum = op_start ? start_plan.phase_sum : run_plan.phase_sum;
+  assign step_dump = op_start ? start_plan.dump : run_plan.dump;
 
   always_comb begin
     step_o           = op_cur;
