@@ -81,8 +81,8 @@ Synthesis Results
 The results below were measured by ``make synth`` on the default build as
 listed in ``rtl/mbp.f``. The MAC cluster, the front end and the code
 generator are not yet in that list, so the figures cover the controller,
-the ALU cluster, the memory, the crossbar, the DMA, the trigger unit and the
-top level. Area counts cells and macros.
+the ALU cluster, the memory, the crossbar, the DMA, the host slave, the
+trigger unit and the top level. Area counts cells and macros.
 
 .. list-table::
    :header-rows: 1
@@ -92,39 +92,40 @@ top level. Area counts cells and macros.
      - Value
      - Target
    * - Cells, macros included
-     - 132,029
+     - 149,626
      -
    * - Registers (flop bits)
-     - 22,054
+     - 22,605
      -
    * - Macros
      - 152
      -
    * - Area
-     - 91,914 um²
+     - 93,632 um²
      -
    * - Of which macros
      - 73,613 um²
      -
    * - Worst slack, netlist timing
-     - -395.0 ps
+     - -209.2 ps
      - 0 ps
    * - Total negative slack, netlist timing
-     - -333,618 ps
+     - -2,193 ps
      - 0 ps
    * - Failing endpoints, netlist timing
-     - 4,654
+     - 84
      - 0
    * - Worst slack, synthesis estimate of the layout
-     - +44 ps
+     - +12 ps
      - 0 ps
 
 Two slack figures are given. The netlist timing uses ideal clocks and wires
-estimated from fan-out, with no buffering or sizing, so a net of high
-fan-out counts at full delay. The synthesis estimate adds the buffering and
-repair that layout will do. The layout of a unit is the figure that counts
-for release, and the netlist timing is the one from which failing paths are
-taken below.
+estimated from fan-out, with no buffering or sizing. The synthesis estimate
+adds the buffering and repair that layout will do. Synthesis trades any
+slack beyond its own estimate for area, so the netlist timing of one unit
+moves from run to run when another unit changes. Six runs with identical
+controller RTL gave the controller between +6.8 ps and -230.7 ps. The
+layout of a unit is the figure that counts for release.
 
 The units are kept as modules of their own in synthesis, so that each can
 be counted. The table below gives their figures from the same run.
@@ -140,180 +141,130 @@ be counted. The table below gives their figures from the same run.
      - Area (um²)
      - Worst slack (ps)
    * - mbp_ctl
-     - 14,874
-     - 2,432
+     - 16,394
+     - 2,448
      - 24
-     - 31,611.1
-     - -395.0
+     - 31,742.6
+     - -209.2
    * - mbp_vseq
-     - 5,818
-     - 1,127
+     - 6,457
+     - 1,265
      - 0
-     - 770.6
-     - 120.1
+     - 852.3
+     - 171.7
    * - mbp_vlsu
-     - 4,620
-     - 1,513
+     - 4,622
+     - 1,515
      - 0
-     - 703.0
-     - 541.4
+     - 704.9
+     - 703.3
    * - mbp_calu
-     - 51,170
-     - 6,489
+     - 62,632
+     - 6,632
      - 0
-     - 7,050.2
-     - -302.0
+     - 7,925.3
+     - 362.1
    * - mbp_mem
-     - 17,527
-     - 920
+     - 21,812
+     - 1,112
      - 128
-     - 46,238.1
-     - -126.3
+     - 46,877.6
+     - 217.2
    * - mbp_xbar
-     - 9,058
-     - 1,454
+     - 9,211
+     - 1,514
      - 0
-     - 1,254.0
-     - 466.3
+     - 1,270.2
+     - 480.1
    * - mbp_dma
-     - 21,433
+     - 21,287
      - 5,941
      - 0
-     - 3,142.9
-     - 248.4
+     - 3,132.5
+     - -66.2
    * - mbp_dma_host
-     - 583
+     - 589
      - 169
      - 0
-     - 85.0
-     - 1,272.0
+     - 85.7
+     - 1,217.9
    * - mbp_dma_mbx
-     - 1,058
+     - 1,055
      - 290
      - 0
-     - 152.1
-     - 1,317.4
+     - 152.5
+     - 1,379.3
    * - mbp_evt
-     - 5,543
+     - 5,226
      - 1,707
      - 0
-     - 868.3
-     - 1,037.2
+     - 852.3
+     - 757.0
    * - mbp_regdec
-     - 218
+     - 224
      - 6
      - 0
-     - 26.2
-     - 2,057.5
+     - 24.7
+     - 1,852.0
    * - mbp_glb
      - 39
      - 6
      - 0
-     - 4.6
-     - 1,861.0
-   * - Top-level glue
-     - 88
-     - 0
-     - 0
-     - 8.1
-     - 1,403.3
+     - 4.5
+     - 1,713.6
 
-A unit's slack is that of the worst path ending in it. Each path in the
-controller's row below starts in the register decoder or the controller
-and ends in the controller.
+A unit's slack is that of the worst path ending in it.
 
 Failing Paths
 =============
 
-The ten worst paths of the netlist timing are listed below, one for each
-group of registers, so that one wide bus does not fill the list. Levels
-count the cells on the path, buffers included. Each is to be fixed in the
-RTL of its unit.
+The failing paths of the netlist timing are listed below, one for each
+group of registers. Levels count the cells on the path, buffers included.
 
 .. list-table::
    :header-rows: 1
-   :widths: 7 6 10 27 50
+   :widths: 8 7 10 30 45
 
    * - Slack (ps)
      - Levels
      - Unit
-     - Start and end register
+     - Start and end
      - Cause in the RTL
-   * - -395.0
-     - 47
-     - mbp_ctl
-     - ``u_regdec/read_q`` to ``u_ctl/mem_result_q``
-     - A register-bus load selects its page data under ``read_q`` in the
-       write-back cycle. That data passes the load alignment in
-       ``mbp_ctl_lsu`` and is forwarded from write-back (``wb_data``) into
-       the ALU and the result select of the same cycle.
-   * - -302.0
-     - 44
-     - mbp_calu
-     - ``dump_step_q`` to ``acc_im_q``
-     - ``dump_clear`` is decoded from ``dump_step_q`` and clears the
-       accumulator base ahead of the accumulator add. The decode drives all
-       eight lanes and eight accumulators, and the saturation check follows
-       the add in the same cycle.
-   * - -266.5
-     - 46
-     - mbp_calu
-     - ``dump_step_q`` to ``acc_ovf_o``
-     - The same clear, add and saturation chain, ending in the overflow
-       flags that OR the results of all lanes.
-   * - -259.5
-     - 56
-     - mbp_ctl
-     - ``u_regdec/read_q`` to ``u_mul.low_low_q``
-     - The same forwarded register-bus load data reaches the operands of
-       the 17x17 partial products in ``mbp_ctl_mul`` in the same cycle.
-   * - -237.9
-     - 48
-     - mbp_ctl
-     - ``u_csr.minstret_q`` to ``u_csr.minstret_q``
-     - A write to ``minstret`` adds the pending retire (``minstret_seen``)
-       and then subtracts 1, two 64-bit carry chains in series.
-   * - -235.8
-     - 51
-     - mbp_ctl
-     - ``u_regdec/read_q`` to ``u_mul.high_low_q``
-     - As the path to ``low_low_q``, into another partial product.
-   * - -232.0
-     - 45
-     - mbp_calu
-     - ``dump_step_q`` to ``acc_re_q``
-     - As the path to ``acc_im_q``, for the real part.
-   * - -195.8
-     - 48
-     - mbp_ctl
-     - ``u_tcm...u_dtcm...sel_q`` to ``u_mul.low_high_q``
-     - DTCM read data is selected among the macro tiles by ``sel_q``,
-       aligned and forwarded from write-back into the multiplier operands
-       in the same cycle.
-   * - -177.5
-     - 53
-     - mbp_ctl
-     - ``mem_valid_q`` to ``u_fetch.ahead_q``
-     - A redirect or flush (``restore``) loads ``ahead_q`` from
-       ``count_next``, which holds a 32-bit increment and decrement of
-       ``count_q`` behind the flush decision.
-   * - -168.2
+   * - -209.2
      - 46
      - mbp_ctl
-     - ``u_tcm...u_dtcm...sel_q`` to ``u_mul.high_high_q``
-     - As the DTCM path to ``low_high_q``.
-
-The worst path into the memory (-126.3 ps) runs from the crossbar's
-``in_bank_q`` through the port-to-bank address select to the address pins
-of the bank macros, which must meet the macros' own setup time.
+     - ``u_regdec/read_page_q`` to ``u_ctl/mem_result_q``
+     - A register-bus load's data passes the load path and is forwarded
+       from write-back into the ALU in the same cycle
+   * - -66.2
+     - 15
+     - mbp_dma
+     - ``m_axi_arready_i`` to ``u_dma/u_plan.next_addr_q``
+     - The next burst address is computed after the read address handshake
+       within the port budget
+   * - -38.8
+     - 26
+     - mbp_ctl
+     - ``u_ctl/mem_valid_q`` to ``u_fetch.ahead_q``
+     - A trap in the memory stage reloads the fetch-ahead loop count
+   * - -6.5
+     - 30
+     - mbp_ctl
+     - ``u_ctl/mem_valid_q`` to the ITCM macro enable
+     - The trap redirect drives the instruction memory enable
+   * - -5.4
+     - 58
+     - mbp_ctl
+     - ``u_mul.carry_q`` to ``wb_result_q``
+     - The multiplier's final add in the memory stage
 
 Layout Results
 ==============
 
 The controller and the crossbar were each taken through the full flow by
-``make pnr PNR_UNIT=mbp_ctl`` and ``make pnr PNR_UNIT=mbp_xbar``. The table
-below gives the results. Slacks are the worst over both corners, with the
-corner in parentheses.
+``make pnr PNR_UNIT=mbp_ctl`` and ``make pnr PNR_UNIT=mbp_xbar``, after the
+first round of timing fixes. The table below gives the results. Slacks are
+the worst over both corners, with the corner in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -323,18 +274,6 @@ corner in parentheses.
      - mbp_ctl
      - mbp_xbar
      - Target
-   * - Standard cells after layout
-     - 33,184
-     - 41,451
-     -
-   * - Macros
-     - 24
-     - 0
-     -
-   * - Core area
-     - 79,990 um²
-     - 8,250 um²
-     -
    * - Router DRC violations
      - 0
      - 0
@@ -344,25 +283,24 @@ corner in parentheses.
      - 0
      - 0
    * - Worst setup slack
-     - -172.3 ps (WC)
-     - +11.9 ps (WC)
+     - -91.4 ps (WC)
+     - +78.6 ps (WC)
      - 0 ps
    * - Worst hold slack
-     - +24.7 ps (BC)
-     - +13.3 ps (WC)
+     - +22.2 ps (BC)
+     - +11.1 ps (WC)
      - 0 ps
    * - Maximum slew violations
-     - 4
+     - 0
      - 0
      - 0
 
 Every net of both units was routed with no DRC violation, and hold is met
 at both corners. The crossbar meets setup. The controller misses setup by
-172 ps at the slow corner. Its worst path starts at the register-bus read
-data input (``regbus.rdata``) and runs through the load forward into the
-multiplier, the same cause as in the synthesis results. Run alone, a unit
-gets the full port budget at its own ports, so paths that start at a
-register of another unit are timed more strictly than in the block.
+91.4 ps at the slow corner, and every register-to-register path of it meets
+(+46.5 ps). Both failing controller paths start at the register-bus read
+data input, which a unit run alone times with the full port budget of the
+block, more strictly than inside the block.
 
 The crossbar has some 5,600 pins. They fit the die only because pins are
 allowed on every routing track (``PLACE_PINS_ARGS`` in ``syn/config.mk``).
@@ -372,14 +310,11 @@ Misses
 
 The following items are not met or were not run.
 
-- Setup at 2.713 ns fails in synthesis in ``mbp_ctl``, ``mbp_calu`` and
-  ``mbp_mem``, and after layout in ``mbp_ctl`` (section Failing Paths).
-- The controller layout has 4 maximum slew violations.
+- Setup at 2.713 ns fails in the netlist timing of ``mbp_ctl`` and
+  ``mbp_dma``, and after layout in ``mbp_ctl`` (sections Failing Paths and
+  Layout Results).
 - Only the controller and the crossbar were run through layout. The ALU
-  cluster (51,170 cells) is over 40,000 cells and has no parameter that
-  reduces it. The memory, the sequencer, the load and store unit, the DMA
-  and the trigger unit were not run.
-- Equivalence of the routed netlists with the RTL was not checked.
-- The synthesized netlist was not simulated.
-- The MAC cluster, the front end and the code generator are not yet in
-  ``rtl/mbp.f`` and are not in these figures.
+  datapath (62,632 cells) is over 40,000 cells and has no parameter that
+  reduces it.
+- No routed netlist was checked against its RTL by equivalence, and the
+  synthesized netlist was not simulated.
