@@ -321,6 +321,7 @@ module mbp_dma
       .desc_i          (desc),
       .desc_pop_o      (desc_pop),
       .owner_i         (own.owner),
+      .fetch_req_i     (fetch_req),
       .fetch_take_i    (fetch_take),
       .retire_read_i   (retire_read),
       .retire_write_i  (retire_write),

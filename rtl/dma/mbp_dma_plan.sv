@@ -22,6 +22,7 @@ module mbp_dma_plan
     input owner_e [NUM_BANKS-1:0] owner_i,
 
     // Burst credits
+    input  logic fetch_req_i,
     input  logic fetch_take_i,
     input  logic retire_read_i,
     input  logic retire_write_i,
@@ -130,8 +131,10 @@ module mbp_dma_plan
   assign room = (cur_q.dir == DMA_DIR_LOAD) ? load_ready_i
       : (save_ready_i && save_rows_free_i >= (DMA_ROW_COUNT_W + 1)'(beats));
 
-  // The descriptor fetch takes its credit first
-  assign credit_ok = fetch_take_i ? (credits_q < DMA_CREDIT_W'(DMA_MAX_OUTSTANDING - 1))
+  // A waiting descriptor fetch keeps the last credit back, whether or not
+  // the read address channel takes it in this cycle. Testing the grant here
+  // would put arready in front of the whole planner.
+  assign credit_ok = fetch_req_i ? (credits_q < DMA_CREDIT_W'(DMA_MAX_OUTSTANDING - 1))
       : (credits_q < DMA_CREDIT_W'(DMA_MAX_OUTSTANDING));
   assign credit_free_o = (credits_q < DMA_CREDIT_W'(DMA_MAX_OUTSTANDING));
 
