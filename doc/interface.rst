@@ -1664,8 +1664,11 @@ not its timing.
 
 * The limit of 8 outstanding bursts counts read bursts, descriptor fetches
   included, and write bursts together. A burst counts from its address
-  handshake until its last R beat or its B response. Without backpressure
-  the DMA moves one row per cycle in both directions.
+  handshake until its last R beat or its B response. When 7 of the 8 are
+  outstanding and a descriptor fetch is waiting, the last one is kept for
+  the fetch, so no data burst is planned until the fetch has issued or a
+  burst has retired. Without backpressure the DMA moves one row per cycle
+  in both directions.
 * W beats are sent only after their AW handshake. ``rready`` and ``bready``
   are high whenever the DMA is out of reset.
 * One descriptor fetch is outstanding at a time, and at most 2 fetched
