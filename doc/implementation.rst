@@ -92,7 +92,7 @@ trigger unit and the top level. Area counts cells and macros.
      - Value
      - Target
    * - Cells, macros included
-     - 149,626
+     - 149,533
      -
    * - Registers (flop bits)
      - 22,605
@@ -101,22 +101,22 @@ trigger unit and the top level. Area counts cells and macros.
      - 152
      -
    * - Area
-     - 93,632 um²
+     - 93,651 um²
      -
    * - Of which macros
      - 73,613 um²
      -
    * - Worst slack, netlist timing
-     - -209.2 ps
+     - -141.1 ps
      - 0 ps
    * - Total negative slack, netlist timing
-     - -2,193 ps
+     - -256 ps
      - 0 ps
    * - Failing endpoints, netlist timing
-     - 84
+     - 11
      - 0
    * - Worst slack, synthesis estimate of the layout
-     - +12 ps
+     - +5 ps
      - 0 ps
 
 Two slack figures are given. The netlist timing uses ideal clocks and wires
@@ -141,77 +141,77 @@ be counted. The table below gives their figures from the same run.
      - Area (um²)
      - Worst slack (ps)
    * - mbp_ctl
-     - 16,394
+     - 16,325
      - 2,448
      - 24
-     - 31,742.6
-     - -209.2
+     - 31,738.0
+     - -141.1
    * - mbp_vseq
-     - 6,457
+     - 6,468
      - 1,265
      - 0
-     - 852.3
-     - 171.7
+     - 854.2
+     - 63.6
    * - mbp_vlsu
-     - 4,622
+     - 4,633
      - 1,515
      - 0
-     - 704.9
-     - 703.3
+     - 705.1
+     - 598.1
    * - mbp_calu
-     - 62,632
+     - 62,808
      - 6,632
      - 0
-     - 7,925.3
-     - 362.1
+     - 7,939.3
+     - 347.8
    * - mbp_mem
-     - 21,812
+     - 21,955
      - 1,112
      - 128
-     - 46,877.6
-     - 217.2
+     - 46,886.1
+     - 150.1
    * - mbp_xbar
-     - 9,211
+     - 9,134
      - 1,514
      - 0
      - 1,270.2
-     - 480.1
+     - 426.2
    * - mbp_dma
-     - 21,287
+     - 21,289
      - 5,941
      - 0
-     - 3,132.5
-     - -66.2
+     - 3,133.9
+     - 561.0
    * - mbp_dma_host
-     - 589
+     - 585
      - 169
      - 0
-     - 85.7
-     - 1,217.9
+     - 85.5
+     - 1,126.2
    * - mbp_dma_mbx
-     - 1,055
+     - 1,063
      - 290
      - 0
-     - 152.5
-     - 1,379.3
+     - 152.7
+     - 1,235.6
    * - mbp_evt
-     - 5,226
+     - 4,931
      - 1,707
      - 0
-     - 852.3
-     - 757.0
+     - 849.7
+     - 607.2
    * - mbp_regdec
-     - 224
+     - 231
      - 6
      - 0
-     - 24.7
-     - 1,852.0
+     - 25.0
+     - 1,650.5
    * - mbp_glb
-     - 39
+     - 42
      - 6
      - 0
-     - 4.5
-     - 1,713.6
+     - 4.7
+     - 1,497.1
 
 A unit's slack is that of the worst path ending in it.
 
@@ -230,33 +230,27 @@ group of registers. Levels count the cells on the path, buffers included.
      - Unit
      - Start and end
      - Cause in the RTL
-   * - -209.2
-     - 46
+   * - -141.1
+     - 42
      - mbp_ctl
      - ``u_regdec/read_page_q`` to ``u_ctl/mem_result_q``
      - A register-bus load's data passes the load path and is forwarded
        from write-back into the ALU in the same cycle
-   * - -66.2
-     - 15
-     - mbp_dma
-     - ``m_axi_arready_i`` to ``u_dma/u_plan.next_addr_q``
-     - The next burst address is computed after the read address handshake
-       within the port budget
-   * - -38.8
-     - 26
+   * - -19.1
+     - 32
      - mbp_ctl
-     - ``u_ctl/mem_valid_q`` to ``u_fetch.ahead_q``
-     - A trap in the memory stage reloads the fetch-ahead loop count
-   * - -6.5
-     - 30
+     - ``u_ctl/mem_valid_q`` to ``u_mul.sum_q``
+     - A trap in the memory stage gates the multiplier's operand capture
+   * - -4.5
+     - 45
+     - mbp_ctl
+     - ``u_ctl/mem_valid_q`` to the ITCM tile select
+     - The trap redirect drives the instruction memory address
+   * - -4.2
+     - 44
      - mbp_ctl
      - ``u_ctl/mem_valid_q`` to the ITCM macro enable
      - The trap redirect drives the instruction memory enable
-   * - -5.4
-     - 58
-     - mbp_ctl
-     - ``u_mul.carry_q`` to ``wb_result_q``
-     - The multiplier's final add in the memory stage
 
 Layout Results
 ==============
@@ -310,9 +304,8 @@ Misses
 
 The following items are not met or were not run.
 
-- Setup at 2.713 ns fails in the netlist timing of ``mbp_ctl`` and
-  ``mbp_dma``, and after layout in ``mbp_ctl`` (sections Failing Paths and
-  Layout Results).
+- Setup at 2.713 ns fails in the netlist timing of ``mbp_ctl``, and after
+  layout in ``mbp_ctl`` (sections Failing Paths and Layout Results).
 - Only the controller and the crossbar were run through layout. The ALU
   datapath (62,632 cells) is over 40,000 cells and has no parameter that
   reduces it.

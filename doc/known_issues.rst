@@ -37,6 +37,4 @@ check and every missed target, each with its reason.
    * - Layout covers two units
      - Only ``mbp_ctl`` and ``mbp_xbar`` have been taken through layout. ``mbp_calu`` has more than 40,000 cells and its lane count is fixed in the package, so it cannot yet be laid out at reduced size. No routed netlist has been checked by equivalence, and the synthesized netlist has not been simulated from unknown state
    * - Controller setup at 2.713 ns not met
-     - ``make synth`` gives -209.2 ps in the netlist timing of the current build (+6.8 ps in the best run of identical controller RTL), and ``make pnr PNR_UNIT=mbp_ctl`` gives -91.4 ps at the slow corner. The worst path is a register-bus load forwarded into the ALU in the cycle its data arrives. One round of fixes has been made; a register-load penalty of 2 cycles is the planned second attempt
-   * - DMA netlist timing from the AXI read-address ready
-     - ``make synth`` gives -66.2 ps from ``m_axi_arready_i`` to the next burst address, within the port budget of the constraints
+     - ``make synth`` gives -141.1 ps in the netlist timing of the current build, with 11 failing endpoints, and +6.8 ps in the best run of identical controller RTL, and ``make pnr PNR_UNIT=mbp_ctl`` gives -91.4 ps at the slow corner. The worst path is a register-bus load forwarded into the ALU in the cycle its data arrives. The first design and one round of fixes have been made. Registering the register-bus read data, at a register-load penalty of 2 cycles, is the planned fix
