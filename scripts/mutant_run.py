@@ -110,6 +110,19 @@ def verdict(statuses):
     return "could not run"
 
 
+def check_mutant(root, row, tree, folder, test_list, note):
+    """Run the mutated copy's test, or its equivalence proof; return outcome and note."""
+    if row["test"].startswith(PROVED):
+        command = row["test"][len(PROVED) :].strip()
+        with open(folder / "proof.log", "w", encoding="utf-8") as log:
+            result = subprocess.run(
+                f"{command} {tree} {folder / 'proof'}", shell=True, cwd=root, stdout=log, stderr=subprocess.STDOUT
+            )
+        return ("proved" if result.returncode == 0 else "not proved", command)
+    statuses = run_test(tree, row["test"], test_list, folder / "test")
+    return (verdict(statuses), note or f"test {row['test']}")
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the mutant rows of the joined units.")
     parser.add_argument("--table", required=True, type=Path)
@@ -161,23 +174,7 @@ def main():
             outcomes.append((row, "waived", row["test"][len(WAIVED) :].strip()))
         elif not row["test"]:
             outcomes.append((row, "no test", "the row names no test that catches it"))
-        elif row["test"].startswith(PROVED):
-            # An equivalence proof runs on the mutated copy instead of a test
-            command = row["test"][len(PROVED) :].strip()
-            folder = build_dir / row["id"]
-            tree = folder / "tree"
-            copy_tree(root, tree, skipped)
-            try:
-                apply(row, tree)
-            except LookupError as error:
-                outcomes.append((row, "line gone", str(error)))
-            else:
-                with open(folder / "proof.log", "w", encoding="utf-8") as log:
-                    result = subprocess.run(
-                        f"{command} {tree} {folder / 'proof'}", shell=True, cwd=root, stdout=log, stderr=subprocess.STDOUT
-                    )
-                outcomes.append((row, "proved" if result.returncode == 0 else "not proved", command))
-        elif not baseline[row["test"]]:
+        elif not row["test"].startswith(PROVED) and not baseline[row["test"]]:
             outcomes.append((row, "baseline fails", f"{row['test']} fails without the mutant"))
         else:
             folder = build_dir / row["id"]
@@ -188,8 +185,7 @@ def main():
             except LookupError as error:
                 outcomes.append((row, "line gone", str(error)))
             else:
-                statuses = run_test(tree, row["test"], args.list, folder / "test")
-                outcomes.append((row, verdict(statuses), note or f"test {row['test']}"))
+                outcomes.append((row, *check_mutant(root, row, tree, folder, args.list, note)))
         print(f"{label}  {outcomes[-1][1]}: {outcomes[-1][2]}", flush=True)
 
     counts = {}
