@@ -665,7 +665,7 @@ lists the registers of one context.
      - ``CGEN_CFG``
      - RW
      - 0
-     - Bit 0 Gold enable (0 gives a constant +1 chip), bit 1 OVSF enable, bit 2 zero code (every chip reads as zero)
+     - Bit 0 Gold enable (0 gives a constant +1 chip), bit 1 OVSF enable, bit 2 zero code (every chip reads as zero), bit 3 Fibonacci form of LFSR A, bit 4 Fibonacci form of LFSR B
 
 DFE page
 --------
@@ -1201,7 +1201,7 @@ conjugates B, and CLR in bit 1. Bits 4:2 must be 0.
      - Running maximum of A.I^2 + A.Q^2 over the vector with its element index, earliest index on a tie. At retire the maximum and index enter the result FIFO
    * - 4
      - BFLY
-     - One radix-2 decimation-in-time stage, stage number in operand bits 3:0, twiddles from the ROM, scaled by one half
+     - Butterfly n of one radix-2 decimation-in-time stage: S[2n] and S[2n+1] from A[n] and B[n] (section `Butterflies`_)
    * - 5
      - COPY
      - S[n] = A[n]. With a bit-reversed A stream this is the FFT reorder pass
@@ -1336,7 +1336,12 @@ elements per cycle that all of these hold for:
 * for CORR with a dump period P > 0 in ONE or TWO mode, the elements per
   step divide P, and rate x R / P <= c, where R is 8 in ONE mode and 16 in
   TWO mode and c is the rate the S stream allows;
-* for the MAC, rate x R / P <= c as well, with R = 4.
+* for CMAC and MAG2 with a dump period P > 0, the elements per step divide
+  P, and rate / P <= c.
+
+BFLY is the exception to these rules. It runs at 2 butterflies per cycle,
+and it needs A and B streams that allow at least 2 elements per cycle and an
+S stream that allows 4. Any other combination is a configuration error.
 
 A rate of 4, 2 or 1 issues one step of 4, 2 or 1 elements per cycle. A
 rate of 1/2, 1/4, 1/8 or 1/16 issues one step of 1 element every 2, 4, 8 or
@@ -1455,11 +1460,126 @@ increments ``VSEQ_RETIRED``.
 MAC cluster pipeline
 --------------------
 
-The MAC cluster uses the same step timing. Element results of step g are
-presented at the S port in cycle s + 9 + g k, accumulator updates are made
-in cycle s + 7 + g k, and the first result of a dump after step g is
-presented in cycle s + 11 + g k. A SEARCH operation pushes its result into
-the FIFO in its retire cycle.
+The MAC cluster uses the same step timing through four stages: the real
+products, their sums, the accumulation or butterfly add, and the rounding
+and saturation. The table below gives its cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Cycle
+   * - Read step g presented at the A and B ports
+     - s + 1 + g k
+   * - Read data of step g at the port
+     - s + 4 + g k
+   * - Accumulator update of step g
+     - s + 7 + g k
+   * - Running maximum update of step g (SEARCH)
+     - s + 8 + g k
+   * - Element results of step g presented at the S port
+     - s + 9 + g k
+   * - Dump result after step g presented at the S port
+     - s + 11 + g k
+
+A SEARCH retires in the cycle of its last running maximum update and
+pushes its maximum and index into the result FIFO in that cycle. Every other
+MAC operation retires by the rule of the ALU cluster.
+
+MAC arithmetic
+--------------
+
+A MAC lane holds one complex accumulator of 40 bits per part. Products are
+exact: for CMAC the lane forms P = A x B', where B' is B, or its conjugate
+when CONJ is set, as two sums of two 16 x 16 products (33 bits each part).
+Negating B.Q is exact, so the conjugate of -32768 is +32768. The table
+below gives each operation's arithmetic. ``>>`` is an arithmetic shift
+(round toward minus infinity), rnd(x / 2^k) is convergent rounding (round
+half to even), and sat16 saturates each part to -32768 to 32767.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Operation
+     - Arithmetic
+   * - CMAC
+     - acc.I += P.I >> sh and acc.Q += P.Q >> sh, each saturating at 40 bits
+   * - CMUL
+     - S = (sat16(rnd(P.I / 2^15)), sat16(rnd(P.Q / 2^15)))
+   * - MAG2
+     - acc.I += (A.I^2 + A.Q^2) >> sh, saturating at 40 bits. acc.Q is unchanged
+   * - SEARCH
+     - m = A.I^2 + A.Q^2 as a 32-bit unsigned number. The running maximum takes m when m is greater than it, so an equal value keeps the earlier index
+   * - COPY
+     - S = A
+
+The accumulators saturate to -2^39 to 2^39 - 1 per part, and a saturating
+update sets bit j of ``VSEQ_ACC_OVF`` for lane j. CLR clears all four
+accumulators in cycle s + 7, so that the first update of the operation adds
+to zero. CLR has no effect on CMUL, SEARCH, BFLY and COPY.
+
+A MAC dump at the end of a period sums the four lane accumulators (42 bits
+per part), shifts the sum right by the ``POST`` shift with convergent
+rounding, saturates it to 16 bits per part and sends one result to the S
+stream. The four accumulators are then cleared. With P = 0 nothing is
+dumped and accumulation continues across operations until an operation
+with CLR. Element i of a step is processed by lane i, so the sum does not
+depend on the rate.
+
+A SEARCH starts its running maximum at zero with index 0, so an all-zero
+vector gives maximum 0 at index 0. The index is the element number n of the
+operation (0 to L-1).
+
+Butterflies
+-----------
+
+BFLY computes butterfly n of a radix-2 stage with the twiddle multiply
+before the add and a scaling of one half. The operand holds the stage s in
+bits 3:0 (0 to 9) and the index n0 of the operation's first butterfly in
+bits 24:16. A stage above 9 is a configuration error. Butterfly n of the
+operation uses the twiddle W(k) with
+
+* k = rev_s((n0 + n) mod 2^s) x 2^(9-s), where rev_s reverses the low s
+  bits (rev_0 of anything is 0);
+* W(k) = (c(cos(2 pi k / 1024)), c(-sin(2 pi k / 1024))), where c(x) rounds
+  32768 x to the nearest integer and clips it to -32768 to 32767. With
+  CONJ set, the twiddle is conjugated (exactly), which gives the inverse
+  transform.
+
+With t = B[n] x W(k) exact (33 bits per part), the results are
+
+* S[2n] = sat16(rnd((2^15 A[n] + t) / 2^16)),
+* S[2n+1] = sat16(rnd((2^15 A[n] - t) / 2^16)).
+
+Each step carries 2 butterflies (lanes 0 and 1 form the first, lanes 2 and
+3 the second). A step of e butterflies presents e elements at A and B and 2e
+results at S.
+
+A transform of N = 2^m points (m up to 10) runs as m constant-geometry
+stages on natural-order input. Stage s reads x[n] and x[n + N/2] and writes
+y[2n] and y[2n+1] for n = 0 to N/2 - 1, so the first half of the input is in
+one bank and the second half in another, and every stage is two BFLY
+operations of N/4 butterflies: the first (n0 = 0) writes y[0] to y[N/2 - 1]
+into one bank and the second (n0 = N/4) writes the rest into another bank.
+The next stage reads those two banks through A and B. After stage m - 1,
+position q holds the transform's output rev_m(q). The reorder is two COPY
+operations of N/2 elements with a BITREV A stream of span m - 1 from each
+output bank, storing into one bank with stride 2 from offsets 0 and 1. A
+1024-point transform therefore takes 10 x 256 stage cycles and 1024 reorder
+cycles, plus the pipeline fill of each operation.
+
+Result FIFO
+-----------
+
+The result FIFO holds 8 entries of a maximum and an index. A SEARCH pushes
+in its retire cycle. A push into a full FIFO is dropped, sets the overflow
+bit of ``VMAC_RES_STATUS`` and raises MAC_FIFO. ``VMAC_RES_MAX`` and
+``VMAC_RES_INDEX`` show the oldest entry, and a read of
+``VMAC_RES_INDEX`` pops it. A read in cycle m sees the pushes up to cycle
+m-1. Reads of an empty FIFO return 0 and pop nothing. A core reset empties
+the FIFO and clears the overflow bit.
 
 Faults
 ------
@@ -1720,36 +1840,156 @@ Each context produces one chip per element it is asked for. A chip is the
 pair of branch chips (cI, cQ) of the Gold code, each +1 or -1, multiplied
 by the OVSF chip, and it is delivered as a code with rotation 0 for
 (+1, +1), 1 for (-1, +1), 2 for (-1, -1) and 3 for (+1, -1), so the short
-multiplier applies (cI + i cQ) up to the common factor 1 + i. An LFSR
-advances one state per chip. The OVSF chip of code number m at chip counter
-t is the parity of (m AND bitrev(t)) over log2 SF bits, +1 for even parity.
-A context advances only when the ALU cluster consumes its chips.
+multiplier applies (cI + i cQ) up to the common factor 1 + i. The zero flag
+of the code is ``CGEN_CFG`` bit 2.
+
+LFSRs
+-----
+
+An LFSR of polynomial register value P has the degree d, the highest set
+bit of P plus one, and the feedback polynomial p(x) = 1 + sum of P[j-1] x^j
+for j = 1 to d. Its low part q is the d-bit vector with q[0] = 1 and
+q[j] = P[j-1] for j = 1 to d - 1. Only state bits d-1:0 take part, and every
+advance or jump clears the state bits at and above d. With P = 0 the state
+is held. The form bit of ``CGEN_CFG`` chooses between two LFSR forms, which
+advance one state per chip as follows:
+
+* Galois (form bit 0): the state s is a polynomial of degree below d and
+  advances to x s mod p(x), that is, s is shifted left by one bit and q is
+  added when the bit shifted out of position d-1 was 1;
+* Fibonacci (form bit 1): the state w holds d consecutive sequence bits,
+  w[i] = a(k+i), and advances to w >> 1 with the new bit
+  a(k+d) = parity(w AND q) in position d-1.
+
+The branch chips of one element are computed from the states before that
+element's advance. The I chip is +1 when parity(A AND MASK_AI) XOR
+parity(B AND MASK_BI) is 0, and -1 otherwise, and the Q chip uses MASK_AQ
+and MASK_BQ. With Gold disabled (``CGEN_CFG`` bit 0 = 0) both branch chips
+are +1 and the LFSRs still advance.
+
+The OVSF chip of code number c at chip counter t is +1 when the parity of
+(c AND rev(t mod SF)) is 0, where rev reverses the log2 SF low bits and SF
+is the spreading factor, and -1 otherwise. The chip counter advances by one
+per chip modulo 512. With OVSF disabled the OVSF chip is +1 and the counter
+still advances.
+
+Jumps
+-----
+
+A write of N to ``CGEN_JUMP_N`` jumps the context by N chips. For each LFSR,
+with J the value of its jump register and G(r) = x^r J mod p(x) for r = 0 to
+d-1 (G(0) = J reduced to d bits, and each next row one Galois step of the
+previous one):
+
+* a Galois state s becomes the sum of G(i) over the set bits i of s, which is
+  s J mod p(x);
+* a Fibonacci state w becomes w' with w'[r] = parity(G(r) AND w).
+
+When J = x^N mod p(x) both land exactly N chips ahead. The OVSF chip counter
+advances by N modulo 512. A jump uses the polynomial and jump register values
+written in the cycles before its own write.
+
+Consumption and write timing
+----------------------------
+
+Every step of an ALU operation whose code source is not INSTR advances all
+eight contexts by the step's element count (by 1 per step in BCAST). Chip k
+of a context for a step is the chip k places after the context's current
+phase, so element i of the step takes chip i, and every lane in BCAST takes
+chip 0. Contexts do not advance for INSTR operations, for configuration
+writes or while the ALU cluster is idle.
 
 A write to a context register made in cycle m (the store's memory stage)
-takes effect for the chips of steps presented from cycle m+3 on. A jump
-advances the state that the context would have in cycle m+3 by N chips, so
-a jump in the middle of a vector lands on a known element.
+takes effect for the chips of steps presented from cycle m+3 on. Steps
+presented in m+1 and m+2 use and advance the old state. A jump advances the
+state that the context would have in cycle m+3 by N chips, so a jump in the
+middle of a vector lands on a known element. A read in cycle m of
+``CGEN_STATE_A``, ``CGEN_STATE_B`` or the OVSF chip counter returns the
+value that a step presented in cycle m would start from. Writes to other
+registers read back from m+1. ``CGEN_JUMP_N`` reads as zero. The registers
+are reset by the core reset.
 
 Front end
 =========
 
 Each channel accepts one sample per cycle at most on its AXI4-Stream input
 and holds ``tready`` high while it is enabled and out of reset. A symmetric
-FIR with real 16-bit coefficients, 6 multipliers per channel, computes only
-the outputs that the decimation keeps. Output n is y[n] = sat16(round(sum
-over taps of h[t] x[nD - t] / 2^15)) with convergent rounding, where D is
-the decimation and the coefficients h[t] = h[N-1-t] come from
-``DFE_COEF``. The output of index n enters its bank 12 cycles after the
-input beat that completes it.
+FIR with real 16-bit coefficients and 6 multipliers per channel computes
+only the outputs that the decimation keeps. Each channel writes its outputs
+through its own crossbar port (FE0, FE1) into a buffer of two segments.
+
+Filter
+------
+
+Let x(j) be the j-th input sample accepted since the channel left reset
+(j = 0, 1, ...), with x(j) = 0 for j < 0, D the decimation and T the number
+of taps (``DFE_TAPS``). The coefficients are h(t) = h(T-1-t) for t = 0 to
+T-1, with h(t) = ``DFE_COEF`` t for t below T/2 rounded up. Output k after
+the channel leaves reset is completed by input kD and is
+
+y(k) = sat16(rnd(sum over t = 0 to T-1 of h(t) x(kD - t) / 2^15))
+
+for I and Q separately, where rnd is convergent rounding (round half to
+even) and sat16 saturates to -32768 to 32767. The sum is exact. Against a
+floating-point filter of coefficients h(t) / 2^15 (for example
+scipy.signal.lfilter), an output that does not saturate differs by at most
+0.5 LSB per part. Output k gets the sample index n = n0 + k modulo 2^48,
+where n0 is ``DFE_COUNT`` when the channel left reset. Taps above 32 at
+decimation 1 and above 64 otherwise are a programming error, and the
+outputs are then undefined.
+
+Channel timing
+--------------
+
+An input beat accepted in cycle t enters the input FIFO of 4 entries. The
+filter takes the oldest entry in the first cycle u >= t+1 in which it is
+free. An input that completes an output keeps the filter busy in cycles u
+to u+5, and any other input in cycle u only. The output of such an input is
+ready to enter its bank in cycle u+11, so with an idle filter the output of
+index n enters its bank 12 cycles after the input beat that completes it.
+
+Outputs pass through an output FIFO of 8 entries in index order. The oldest
+output enters its bank in the first cycle, at or after it is ready, in which
+FE is the owner in effect of its bank. An output that is ready while the
+FIFO already holds 8 outputs is an overrun, and so is an input beat that
+arrives while the input FIFO is full. Neither can happen at 61.44 Msps with
+a bank that stays owned. On an overrun the sample is dropped, the channel
+sets ``DFE_STATUS`` bit 0, records the first lost output index in
+``DFE_LOST`` when the bit was clear, and raises FE0_OVR or FE1_OVR. A lost
+input beat is not counted as an input, so it is missing from x(j), and the
+index recorded for it is the index of the next output that the filter
+completes, the first output whose inputs span the gap. A lost output keeps
+its index, so the next output's index is one higher. Every other sample is
+stored exactly once.
+
+The channel's next index, which the trigger unit compares with its
+triggers, is the index of the oldest output in the output FIFO, or of the
+next output that the filter completes when the FIFO is empty.
+
+Buffer
+------
 
 Output n goes to offset base + (n mod len) of the first bank when
 floor(n / len) is even and of the second when it is odd, where len is the
-segment length. A channel may name one bank twice for one circular buffer.
-An input beat that finds the input FIFO full, or an output that still finds
-its bank not owned by FE when the output FIFO of 8 entries is full, is an
-overrun. The sample is dropped, the channel records the first lost index,
-sets its overrun bit and raises FE0_OVR or FE1_OVR. Every other sample is
-stored exactly once.
+segment length and base is ``DFE_BUF_BASE``. A channel may name one bank
+twice for one circular buffer. Each output is one write step of one sample
+that opens a stream on its bank. The write is counted in the bank's
+``XBAR_WR_COUNT``. The channel reports the sample's index to the trigger
+unit in the cycle it enters its bank.
+
+Channel control
+---------------
+
+A channel in reset (``DFE_CTRL.RESET`` = 1, its reset value) holds
+``tready`` low, empties both FIFOs, clears the filter's delay line and keeps
+its sample counter at ``DFE_COUNT``, which can be written only then. When
+RESET is written 0, the first beat offered in the next cycle is accepted if
+the channel is enabled. A channel that is out of reset but disabled holds
+``tready`` low and finishes the samples it has taken. The taps, coefficients,
+decimation and buffer registers should be written while the channel is in
+reset. ``DFE_COUNT`` reads the index of the next output that the filter
+completes. The trigger unit
+sees a channel as running while it is enabled and out of reset.
 
 Triggers
 ========
