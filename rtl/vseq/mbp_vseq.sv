@@ -146,6 +146,8 @@ module mbp_vseq
   function automatic info_t decode(input vinstr_t instr, input cfg_info_t cfg);
     info_t                      info;
     logic                       two;
+    logic                       bfly;
+    logic                       bfly_bad;
     logic        [         2:0] rate_min;
     logic        [         2:0] rate;
     logic        [         2:0] log_r;
@@ -165,15 +167,15 @@ module mbp_vseq
 
     // Streams of the operation
     if (IS_MAC) begin
-      info.use_b = (instr.func == 7'(MAC_CMAC)) || (instr.func == 7'(MAC_CMUL)) ||
-                   (instr.func == 7'(MAC_BFLY));
+      bfly = (instr.func == 7'(MAC_BFLY));
+      info.use_b = (instr.func == 7'(MAC_CMAC)) || (instr.func == 7'(MAC_CMUL)) || bfly;
       info.dumps = ((instr.func == 7'(MAC_CMAC)) || (instr.func == 7'(MAC_MAG2))) &&
                    (cfg.period != '0);
-      info.elem  = (instr.func == 7'(MAC_CMUL)) || (instr.func == 7'(MAC_BFLY)) ||
-                   (instr.func == 7'(MAC_COPY));
-      log_r = 3'd2;
+      info.elem = (instr.func == 7'(MAC_CMUL)) || bfly || (instr.func == 7'(MAC_COPY));
+      log_r = 3'd0;
       two = 1'b0;
     end else begin
+      bfly       = 1'b0;
       two        = (instr.func == 7'(ALU_CORR)) && (instr.mods[VMOD_LOAD_LSB+:2] == LOAD_TWO);
       info.bcast = (instr.func == 7'(ALU_CORR)) && (instr.mods[VMOD_LOAD_LSB+:2] == LOAD_BCAST);
       info.elem  = (instr.func != 7'(ALU_CORR));
@@ -218,9 +220,18 @@ module mbp_vseq
         dump_first = COUNT_W'(DUMP_LAT) + (COUNT_W'(dump_steps - 1'b1) << cand_log_k);
       end
     end
-    info.log_e    = (rate <= 3'd2) ? 2'(3'd2 - rate) : 2'd0;
-    info.log_k    = (rate <= 3'd2) ? 3'd0 : rate - 3'd2;
-    info.dump_len = COUNT_W'(1) << (log_r - {1'b0, info.log_c});
+    info.log_e = (rate <= 3'd2) ? 2'(3'd2 - rate) : 2'd0;
+    info.log_k = (rate <= 3'd2) ? 3'd0 : rate - 3'd2;
+    info.dump_len = (log_r > {1'b0, info.log_c}) ? COUNT_W'(1) << (log_r - {1'b0, info.log_c}) :
+                                                   COUNT_W'(1);
+
+    // Butterflies run at two per cycle whatever the streams allow
+    bfly_bad = bfly && ((cfg.log_a == 2'd0) || (cfg.log_b == 2'd0) || (cfg.log_c != 2'd2) ||
+                        (instr.operand[VOPND_STAGE_W-1:0] > VOPND_STAGE_W'(BFLY_STAGE_MAX)));
+    if (bfly) begin
+      info.log_e = 2'd1;
+      info.log_k = 3'd0;
+    end
 
     // First store cycle after the start, saturated
     if (info.elem) begin
@@ -235,7 +246,7 @@ module mbp_vseq
     info.cfg_err = cfg.bad_a || (info.use_b && cfg.bad_b) || (info.use_s && cfg.bad_s) ||
         (info.use_b && cfg.same_ab) || (info.use_s && cfg.same_as) ||
         (info.use_b && info.use_s && cfg.same_bs) || cfg.period_big ||
-        (info.bcast && cfg.bcast_bad);
+        (info.bcast && cfg.bcast_bad) || bfly_bad;
     return info;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -495,6 +506,7 @@ module mbp_vseq
       op_cur.code_instr = cfg_q.code[ALU_ACCS*CODE_W-1:0];
       op_cur.ctx_base   = cfg_q.ctx_base;
       op_cur.operand    = head.operand[VOPND_THR_W-1:0];
+      op_cur.bfly_base  = head.operand[BFLY_BASE_LSB+:TWIDDLE_AW];
       op_cur.bank_a     = head_bank_a;
       op_cur.bank_b     = head_bank_b;
       op_cur.bank_s     = head_bank_s;
@@ -554,6 +566,7 @@ module mbp_vseq
     step_o.dump      = step_dump;
     step_o.dump_open = step_dump && !dumped_cur;
     step_o.dump_acc  = phase_cur[5:3];
+    step_o.index     = element_cur;
     for (int unsigned j = 0; j < ALU_ACCS; j++) begin
       step_o.acc_en[j] = !bcast_cur || (element_cur >= VLEN_W'(7 + 8 * j));
     end
@@ -697,6 +710,9 @@ module mbp_vseq
       end else if (dump_end_cur > COUNT_W'(UPDATE_LAT)) begin
         insert_store = 1'b1;
         retire_delay = dump_end_cur;
+      end else if (IS_MAC && (op_cur.op == 7'(MAC_SEARCH))) begin
+        insert_update = 1'b1;
+        retire_delay  = COUNT_W'(UPDATE_LAT + 1);
       end else begin
         insert_update = 1'b1;
       end
@@ -795,18 +811,21 @@ module mbp_vseq
     end
   end
 
-  // Data that reached the lanes by the fault cycle still updates the
-  // accumulators for three cycles, so the store path stays closed that long
-  // even when CLEAR comes at once.
-  logic [1:0] settle_q;
+  // Data that reached the lanes by the fault cycle still moves through the
+  // datapath for a few cycles (three in the ALU, six up to the MAC dump), so
+  // the store path stays closed that long even when CLEAR comes at once.
+  localparam int unsigned SETTLE_W = 3;
+  localparam logic [SETTLE_W-1:0] SETTLE_CYCLES = IS_MAC ? SETTLE_W'(6) : SETTLE_W'(3);
+
+  logic [SETTLE_W-1:0] settle_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       settle_q <= '0;
     end else if (fault_now) begin
-      settle_q <= 2'd3;
+      settle_q <= SETTLE_CYCLES;
     end else if (settle_q != '0) begin
-      settle_q <= settle_q - 2'd1;
+      settle_q <= settle_q - SETTLE_W'(1);
     end
   end
 

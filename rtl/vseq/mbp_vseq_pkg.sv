@@ -25,6 +25,11 @@ package mbp_vseq_pkg;
   localparam int unsigned DUMP_W = ALU_ACC_W + 2;
   localparam int unsigned RETIRE_DEPTH = 32;
 
+  // Butterfly operand fields
+  localparam int unsigned TWIDDLE_AW = 9;
+  localparam int unsigned BFLY_BASE_LSB = 16;
+  localparam int unsigned BFLY_STAGE_MAX = 9;
+
   // ==========================================================================
   // Codes of one step, element position by accumulator
   // ==========================================================================
@@ -55,6 +60,8 @@ package mbp_vseq_pkg;
     logic [ALU_ACCS*CODE_W-1:0] code_instr;
     logic [CTX_W-1:0]           ctx_base;
     logic [VOPND_THR_W-1:0]     operand;
+    logic [VLEN_W-1:0]          index;
+    logic [TWIDDLE_AW-1:0]      bfly_base;
     logic [BANK_W-1:0]          bank_a;
     logic [BANK_W-1:0]          bank_b;
     logic [BANK_W-1:0]          bank_s;
