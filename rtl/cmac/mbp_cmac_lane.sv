@@ -1,0 +1,212 @@
+// ============================================================================
+// mbp_cmac_lane.sv  One MAC lane with complex multiplier and accumulator
+// ============================================================================
+
+module mbp_cmac_lane
+  import mbp_pkg::*;
+  import mbp_cmac_pkg::*;
+#(
+    parameter bit HAS_BUTTERFLY = 1'b1,
+    parameter bit ODD_LANE      = 1'b0
+) (
+    input logic clk_i,
+
+    // Stage 1 operands, x times y
+    input logic                load_1_i,
+    input logic [SAMPLE_W-1:0] x_i,
+    input logic [SAMPLE_W-1:0] y_i,
+    input logic [SAMPLE_W-1:0] a_i,
+
+    // Stage 2 and 3 controls
+    input logic     load_2_i,
+    input mac_ctl_t ctl_2_i,
+    input logic     load_3_i,
+    input logic     bfly_3_i,
+    input logic     acc_enable_i,
+    input logic     acc_clear_i,
+
+    output acc_t                acc_re_o,
+    output acc_t                acc_im_o,
+    output logic                acc_ovf_o,
+    output logic [   MAG_W-1:0] magnitude_o,
+    output logic [SAMPLE_W-1:0] result_o
+);
+
+  // ==========================================================================
+  // Helpers
+  // ==========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic part_t re_of(input logic [SAMPLE_W-1:0] sample);
+    return part_t'(sample[SAMPLE_W-1:IQ_W]);
+  endfunction
+
+  function automatic part_t im_of(input logic [SAMPLE_W-1:0] sample);
+    return part_t'(sample[IQ_W-1:0]);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Saturating 40-bit update
+  function automatic acc_update_t accumulate(input acc_t base, input term_t term);
+    logic signed [MAC_ACC_W:0] sum;
+    acc_update_t               update;
+    sum          = (MAC_ACC_W + 1)'(base) + (MAC_ACC_W + 1)'(term);
+    update.ovf   = (sum[MAC_ACC_W] != sum[MAC_ACC_W-1]);
+    update.value = sum[MAC_ACC_W-1:0];
+    if (update.ovf) update.value = sum[MAC_ACC_W] ? ACC_MIN : ACC_MAX;
+    return update;
+  endfunction
+
+  // sat16(rnd(value / 2^16)), round half to even
+  function automatic part_t round_sat(input wide_t value);
+    round_t rounded;
+    logic   up;
+    up = value[RESULT_SHIFT-1] && ((value[RESULT_SHIFT-2:0] != '0) || value[RESULT_SHIFT]);
+    rounded = round_t'(value >>> RESULT_SHIFT) + round_t'(up);
+    if (rounded > round_t'(32767)) return part_t'(32767);
+    if (rounded < round_t'(-32768)) return part_t'(-32768);
+    return rounded[IQ_W-1:0];
+  endfunction
+
+  // ==========================================================================
+  // Stage 1 real products
+  // ==========================================================================
+  prod_t                prod_rr_q;
+  prod_t                prod_qq_q;
+  prod_t                prod_rq_q;
+  prod_t                prod_qr_q;
+  logic  [SAMPLE_W-1:0] a_1_q;
+
+  always_ff @(posedge clk_i) begin
+    if (load_1_i) begin
+      prod_rr_q <= prod_t'(re_of(x_i)) * prod_t'(re_of(y_i));
+      prod_qq_q <= prod_t'(im_of(x_i)) * prod_t'(im_of(y_i));
+      prod_rq_q <= prod_t'(re_of(x_i)) * prod_t'(im_of(y_i));
+      prod_qr_q <= prod_t'(im_of(x_i)) * prod_t'(re_of(y_i));
+      a_1_q     <= a_i;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 2 sums and product shift
+  // ==========================================================================
+  term_t                sum_re;
+  term_t                sum_im;
+  wide_t                value_re;
+  wide_t                value_im;
+  wide_t                value_re_q;
+  wide_t                value_im_q;
+  logic  [SAMPLE_W-1:0] a_2_q;
+
+  always_comb begin
+    if (ctl_2_i.conj || ctl_2_i.square) begin
+      sum_re = term_t'(prod_rr_q) + term_t'(prod_qq_q);
+      sum_im = term_t'(prod_qr_q) - term_t'(prod_rq_q);
+    end else begin
+      sum_re = term_t'(prod_rr_q) - term_t'(prod_qq_q);
+      sum_im = term_t'(prod_rq_q) + term_t'(prod_qr_q);
+    end
+
+    value_re = wide_t'(sum_re);
+    value_im = wide_t'(sum_im);
+    if (ctl_2_i.accumulate) begin
+      value_re = wide_t'(sum_re) >>> ctl_2_i.shift;
+      value_im = ctl_2_i.square ? '0 : wide_t'(sum_im) >>> ctl_2_i.shift;
+    end else if (ctl_2_i.kind == MAC_KIND_CMUL) begin
+      value_re = wide_t'(sum_re) <<< 1;
+      value_im = wide_t'(sum_im) <<< 1;
+    end else if (ctl_2_i.kind == MAC_KIND_COPY) begin
+      value_re = wide_t'(re_of(a_1_q)) <<< RESULT_SHIFT;
+      value_im = wide_t'(im_of(a_1_q)) <<< RESULT_SHIFT;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_2_i) begin
+      value_re_q <= value_re;
+      value_im_q <= value_im;
+      a_2_q      <= a_1_q;
+    end
+  end
+
+  assign magnitude_o = value_re_q[MAG_W-1:0];
+
+  // ==========================================================================
+  // Stage 3 accumulator
+  // ==========================================================================
+  acc_t        acc_re_q;
+  acc_t        acc_im_q;
+  acc_t        base_re;
+  acc_t        base_im;
+  acc_update_t update_re;
+  acc_update_t update_im;
+
+  assign base_re   = acc_clear_i ? '0 : acc_re_q;
+  assign base_im   = acc_clear_i ? '0 : acc_im_q;
+  assign update_re = accumulate(base_re, term_t'(value_re_q));
+  assign update_im = accumulate(base_im, term_t'(value_im_q));
+  assign acc_ovf_o = acc_enable_i && (update_re.ovf || update_im.ovf);
+
+  // Accumulators are datapath state, cleared by CLR and dumps only
+  always_ff @(posedge clk_i) begin
+    if (acc_enable_i) begin
+      acc_re_q <= update_re.value;
+      acc_im_q <= update_im.value;
+    end else if (acc_clear_i) begin
+      acc_re_q <= '0;
+      acc_im_q <= '0;
+    end
+  end
+
+  assign acc_re_o = acc_re_q;
+  assign acc_im_o = acc_im_q;
+
+  // ==========================================================================
+  // Stage 3 butterfly add
+  // ==========================================================================
+  wide_t out_re;
+  wide_t out_im;
+  wide_t out_re_q;
+  wide_t out_im_q;
+
+  if (HAS_BUTTERFLY) begin : g_butterfly
+    wide_t half_re;
+    wide_t half_im;
+
+    assign half_re = wide_t'(re_of(a_2_q)) <<< (RESULT_SHIFT - 1);
+    assign half_im = wide_t'(im_of(a_2_q)) <<< (RESULT_SHIFT - 1);
+
+    // Even lanes give S[2n] = A + t, odd lanes S[2n+1] = A - t
+    always_comb begin
+      out_re = value_re_q;
+      out_im = value_im_q;
+      if (bfly_3_i) begin
+        out_re = ODD_LANE ? half_re - value_re_q : half_re + value_re_q;
+        out_im = ODD_LANE ? half_im - value_im_q : half_im + value_im_q;
+      end
+    end
+  end else begin : g_no_butterfly
+    // The butterfly operand is unused without the butterfly
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [SAMPLE_W-1:0] a_unused;
+    logic                bfly_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign a_unused    = a_2_q;
+    assign bfly_unused = bfly_3_i;
+    assign out_re      = value_re_q;
+    assign out_im      = value_im_q;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load_3_i) begin
+      out_re_q <= out_re;
+      out_im_q <= out_im;
+    end
+  end
+
+  // ==========================================================================
+  // Stage 4 rounding and saturation
+  // ==========================================================================
+  assign result_o = {round_sat(out_re_q), round_sat(out_im_q)};
+
+endmodule

@@ -1,0 +1,62 @@
+// ============================================================================
+// mbp_cmac_pkg.sv  MAC datapath widths and lane controls
+// ============================================================================
+
+package mbp_cmac_pkg;
+  import mbp_pkg::*;
+
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+  localparam int unsigned PROD_W = 2 * IQ_W;
+  localparam int unsigned TERM_W = PROD_W + 1;
+  localparam int unsigned WIDE_W = TERM_W + 1;
+  localparam int unsigned MAG_W = PROD_W;
+  localparam int unsigned SUM_W = MAC_ACC_W + 2;
+  localparam int unsigned RESULT_SHIFT = IQ_W;
+  localparam int unsigned INDEX_W = OFFSET_W;
+  localparam int unsigned FIFO_LEVEL_W = $clog2(RESULT_FIFO_DEPTH) + 1;
+
+  typedef logic signed [IQ_W-1:0] part_t;
+  typedef logic signed [PROD_W-1:0] prod_t;
+  typedef logic signed [TERM_W-1:0] term_t;
+  typedef logic signed [WIDE_W-1:0] wide_t;
+  typedef logic signed [MAC_ACC_W-1:0] acc_t;
+  typedef logic signed [SUM_W-1:0] sum_t;
+  typedef logic signed [WIDE_W-RESULT_SHIFT:0] round_t;
+
+  localparam acc_t ACC_MAX = {1'b0, {(MAC_ACC_W - 1) {1'b1}}};
+  localparam acc_t ACC_MIN = {1'b1, {(MAC_ACC_W - 1) {1'b0}}};
+
+  typedef struct packed {
+    logic ovf;
+    acc_t value;
+  } acc_update_t;
+
+  // ==========================================================================
+  // Lane controls, decoded once from the operation
+  // ==========================================================================
+  typedef enum logic [2:0] {
+    MAC_KIND_CMAC   = 3'd0,
+    MAC_KIND_CMUL   = 3'd1,
+    MAC_KIND_MAG2   = 3'd2,
+    MAC_KIND_SEARCH = 3'd3,
+    MAC_KIND_BFLY   = 3'd4,
+    MAC_KIND_COPY   = 3'd5
+  } mac_kind_e;
+
+  typedef struct packed {
+    mac_kind_e                 kind;
+    logic                      accumulate;
+    logic                      square;
+    logic                      conj;
+    logic [VOPND_PSHIFT_W-1:0] shift;
+  } mac_ctl_t;
+
+  // Search candidate or running maximum
+  typedef struct packed {
+    logic [MAG_W-1:0]   magnitude;
+    logic [INDEX_W-1:0] index;
+  } peak_t;
+
+endpackage
