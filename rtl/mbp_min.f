@@ -6,6 +6,7 @@ rtl/ctl/mbp_ctl_pkg.sv
 rtl/dma/mbp_dma_pkg.sv
 rtl/evt/mbp_evt_pkg.sv
 rtl/vseq/mbp_vseq_pkg.sv
+rtl/cmac/mbp_cmac_pkg.sv
 rtl/xbar/mbp_xbar_pkg.sv
 rtl/if/mbp_bank_if.sv
 rtl/if/mbp_code_if.sv
@@ -31,6 +32,12 @@ rtl/vseq/mbp_vseq.sv
 rtl/vlsu/mbp_vlsu.sv
 rtl/calu/mbp_alu_cluster.sv
 rtl/calu/mbp_calu.sv
+rtl/cmac/mbp_mac_cluster.sv
+rtl/cmac/mbp_cmac.sv
+rtl/cmac/mbp_cmac_lane.sv
+rtl/cmac/mbp_cmac_search.sv
+rtl/cmac/mbp_cmac_dump.sv
+rtl/cmac/mbp_cmac_fifo.sv
 rtl/mem/mbp_mem.sv
 rtl/mem/mbp_mem_agen.sv
 rtl/mem/mbp_mem_bank.sv

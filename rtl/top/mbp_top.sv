@@ -118,6 +118,7 @@ module mbp_top
     page_present[PAGE_XBAR] = 1'b1;
     page_present[PAGE_DMA]  = 1'b1;
     page_present[PAGE_VALU] = 1'b1;
+    page_present[PAGE_VMAC] = 1'b1;
     page_present[PAGE_MBX]  = 1'b1;
   end
 
@@ -157,7 +158,7 @@ module mbp_top
 
   // Absent pages
   for (genvar p = 0; p < NUM_PAGES; p++) begin : g_absent
-    if ((p == PAGE_VMAC) || (p == PAGE_CGEN) || (p == PAGE_DFE)) begin : g_tie
+    if ((p == PAGE_CGEN) || (p == PAGE_DFE)) begin : g_tie
       assign page_bus[p].err   = 1'b0;
       assign page_bus[p].rdata = '0;
     end
@@ -167,6 +168,7 @@ module mbp_top
   // Global page
   // ==========================================================================
   logic alu_faulted;
+  logic mac_faulted;
   logic dma_busy;
 
   mbp_glb #(
@@ -178,7 +180,7 @@ module mbp_top
       .rst_ni       (rst_ni),
       .bus          (page_bus[PAGE_GLB]),
       .alu_faulted_i(alu_faulted),
-      .mac_faulted_i(1'b0),
+      .mac_faulted_i(mac_faulted),
       .dma_busy_i   (dma_busy),
       .core_rst_o   (core_rst)
   );
@@ -197,22 +199,15 @@ module mbp_top
   logic [     3:0] host_tcm_wstrb;
   logic [XLEN-1:0] host_tcm_rdata;
 
-  // The MAC cluster and the code generator are not built yet, so their
-  // instructions trap
-  assign mac_vq.full    = 1'b0;
-  assign mac_vq.faulted = 1'b0;
-  assign mac_vq.started = 1'b0;
-  assign mac_vq.dropped = 1'b0;
-
   mbp_ctl u_ctl (
       .clk_i           (clk_i),
       .rst_ni          (core_rst_n),
       .hard_rst_ni     (rst_ni),
       .core_in_reset_i (core_rst),
       .alu_present_i   (1'b1),
-      .mac_present_i   (1'b0),
+      .mac_present_i   (1'b1),
       .cgen_present_i  (1'b0),
-      .bfly_present_i  (1'b0),
+      .bfly_present_i  (HAS_BUTTERFLY),
       .regbus          (ctl_bus),
       .alu_vq          (alu_vq),
       .mac_vq          (mac_vq),
@@ -250,10 +245,31 @@ module mbp_top
       .irq_fault_o(alu_irq_fault)
   );
 
+  // ==========================================================================
+  // MAC cluster
+  // ==========================================================================
+  logic mac_irq_fault;
+  logic mac_irq_fifo;
+
+  assign mac_faulted = mac_vq.faulted;
+
+  mbp_mac_cluster #(
+      .HAS_BUTTERFLY(HAS_BUTTERFLY)
+  ) u_mac (
+      .clk_i      (clk_i),
+      .rst_ni     (core_rst_n),
+      .vq         (mac_vq),
+      .port_a     (port_bus[PORT_MAC_A]),
+      .port_b     (port_bus[PORT_MAC_B]),
+      .port_s     (port_bus[PORT_MAC_S]),
+      .regs       (page_bus[PAGE_VMAC]),
+      .irq_fault_o(mac_irq_fault),
+      .irq_fifo_o (mac_irq_fifo)
+  );
+
   // Ports of units that are not built stay idle
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_idle_port
-    if ((p == PORT_MAC_A) || (p == PORT_MAC_B) || (p == PORT_MAC_S) || (p == PORT_FE0) ||
-        (p == PORT_FE1)) begin : g_tie
+    if ((p == PORT_FE0) || (p == PORT_FE1)) begin : g_tie
       assign port_bus[p].req   = 1'b0;
       assign port_bus[p].open  = 1'b0;
       assign port_bus[p].write = 1'b0;
@@ -403,6 +419,8 @@ module mbp_top
   always_comb begin
     irq.set                = '0;
     irq.set[IRQ_ALU_FAULT] = alu_irq_fault;
+    irq.set[IRQ_MAC_FAULT] = mac_irq_fault;
+    irq.set[IRQ_MAC_FIFO]  = mac_irq_fifo;
     irq.set[IRQ_DMA_DONE]  = dma_irq_done;
     irq.set[IRQ_DMA_ERROR] = dma_irq_error;
     irq.set[IRQ_H2C_BELL]  = mbx_irq_h2c;
