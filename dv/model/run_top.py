@@ -17,7 +17,8 @@ from mbp_model.ctl_timing import Commit, Controller, ModelError  # noqa: E402
 from mbp_model.dma import Dma, DmaModelError, SystemMemory, read_rows, ROW_BYTES  # noqa: E402
 from mbp_model.glb import Global  # noqa: E402
 from mbp_model.mbx import Mailbox  # noqa: E402
-from mbp_model.scenario import ClusterPort, Scenario, number  # noqa: E402
+from mbp_model.scenario import Scenario, number  # noqa: E402
+from mbp_model.vmac import MacCluster, VmacRegisters  # noqa: E402
 from mbp_model.vseq import AluCluster, UnsupportedError, VseqRegisters  # noqa: E402
 
 EVT_IRQ_STATUS = iss.REG_BASE + 1 * iss.PAGE_BYTES
@@ -98,19 +99,6 @@ def build_memory(setup, image_path):
 # ============================================================================
 
 
-class AbsentCluster(ClusterPort):
-    """The MAC cluster is outside this model; a push to it ends the run."""
-
-    def full(self, cycle):
-        return False
-
-    def faulted(self, cycle):
-        return False
-
-    def push(self, entry):
-        raise UnsupportedError(f"MAC instruction at {entry.pc:#x}: the MAC cluster is not modeled")
-
-
 class MeasuredCommits:
     """Commit lines of the RTL, used only for the DMA registers that a load reads while the DMA is busy.
 
@@ -177,11 +165,13 @@ class TopModel:
         self.ownership = xbar.Ownership()
         self.banks = xbar.Banks()
         self.alu = AluCluster(self.ownership, self.banks)
+        self.mac = MacCluster(self.ownership, self.banks, self.raise_event)
+        self.join_clusters()
         self.dma = Dma(
             memory,
             self.ownership,
             self.banks,
-            before_start=lambda cycle: self.alu.resolve(cycle),
+            before_start=self.resolve_clusters,
             load_probe=measured.load_value if measured else None,
             raise_event=self.raise_event,
         )
@@ -189,18 +179,31 @@ class TopModel:
         if self.core_reset:
             signal = (number(self.core_reset["signal_address"]), number(self.core_reset["signal_value"]))
         self.mailbox = SignalledMailbox(self.raise_event, signal)
-        self.glb = Global(alu_faulted=lambda cycle: self.alu.faulted(cycle), dma_busy=lambda cycle: self.dma.busy(cycle, probe=False))
+        self.glb = Global(
+            alu_faulted=lambda cycle: self.alu.faulted(cycle),
+            mac_faulted=lambda cycle: self.mac.faulted(cycle),
+            dma_busy=lambda cycle: self.dma.busy(cycle, probe=False),
+        )
         self.glb.core_reset = False
         self.registers.attach(0, self.glb)
         self.registers.attach(2, xbar.XbarRegisters(self.ownership, self.banks))
         self.registers.attach(3, self.dma)
         self.registers.attach(4, VseqRegisters(self.alu))
+        self.registers.attach(5, VmacRegisters(self.mac))
         self.registers.attach(8, self.mailbox)
         self.controller = self.new_controller(data)
         self.runs = []
 
+    def join_clusters(self):
+        self.alu.peers = [self.mac]
+        self.mac.peers = [self.alu]
+
+    def resolve_clusters(self, cycle):
+        self.alu.resolve(cycle)
+        self.mac.resolve(cycle)
+
     def new_controller(self, data):
-        clusters = {iss.ALU: self.alu, iss.MAC: AbsentCluster()}
+        clusters = {iss.ALU: self.alu, iss.MAC: self.mac}
         return Controller(self.words, data, Scenario(max_cycles=self.max_cycles), device=self.registers, clusters=clusters)
 
     def raise_event(self, bit, cycle):
@@ -215,9 +218,11 @@ class TopModel:
                 except CoreResetSignal as signal:
                     self.reset_core(signal.cycle)
         finally:
-            self.alu.resolve(FINAL)
-            self.alu.finish(FINAL, final=True)
-            self.runs.append((self.controller.commits, self.alu.retires))
+            for cluster in (self.alu, self.mac):
+                cluster.resolve(FINAL)
+                cluster.finish(FINAL, final=True)
+            self.mac.advance_fifo(FINAL)
+            self.runs.append((self.controller.commits, self.alu.retires, self.mac.retires))
 
     def reset_core(self, cycle):
         """Hold the run at the signal store, then restart the core with memories and DMA kept.
@@ -229,9 +234,10 @@ class TopModel:
         hart = controller.hart
         insn = hart.itcm[(hart.pc - iss.ITCM_BASE) >> 2]
         controller.commits.append(Commit(hart.pc, insn, 0, 0, cycle + 1))
-        self.alu.resolve(cycle)
-        self.alu.operations = [operation for operation in self.alu.operations if operation.finished]
-        self.runs.append((controller.commits, list(self.alu.retires)))
+        for cluster in (self.alu, self.mac):
+            cluster.resolve(cycle)
+            cluster.operations = [operation for operation in cluster.operations if operation.finished]
+        self.runs.append((controller.commits, list(self.alu.retires), list(self.mac.retires)))
 
         self.ownership.core_reset(cycle)
         self.ownership.rebase(cycle)
@@ -243,7 +249,10 @@ class TopModel:
             self.mailbox.h2c[index] = number(value)
 
         self.alu = AluCluster(self.ownership, self.banks)
+        self.mac = MacCluster(self.ownership, self.banks, self.raise_event)
+        self.join_clusters()
         self.registers.attach(4, VseqRegisters(self.alu))
+        self.registers.attach(5, VmacRegisters(self.mac))
         if self.measured:
             self.measured.segment += 1
         self.controller = self.new_controller(bytes(hart.dtcm))
@@ -289,13 +298,22 @@ def main():
     parser.add_argument("--measured-commits", help="RTL commit log; only its DMA register loads while busy are used")
     parser.add_argument("--out", help="predicted commit trace")
     parser.add_argument("--retire-alu", help="predicted ALU retire lines (CYCLE PC)")
+    parser.add_argument("--retire-mac", help="predicted MAC retire lines (CYCLE PC)")
     parser.add_argument("--banks", help="folder for the expected bank images")
     parser.add_argument("--events", help="traps, interrupts, job starts and DMA lists")
     parser.add_argument("--compare-commits", help="RTL commit log to compare with --out")
     parser.add_argument("--compare-retire-alu", help="RTL ALU retire log to compare with --retire-alu")
+    parser.add_argument("--compare-retire-mac", help="RTL MAC retire log to compare with --retire-mac")
     args = parser.parse_args()
-    if args.compare_commits and not args.out or args.compare_retire_alu and not args.retire_alu:
-        parser.error("a comparison needs the predicted file it compares with (--out, --retire-alu)")
+    if (
+        args.compare_commits
+        and not args.out
+        or args.compare_retire_alu
+        and not args.retire_alu
+        or args.compare_retire_mac
+        and not args.retire_mac
+    ):
+        parser.error("a comparison needs the predicted file it compares with (--out, --retire-alu, --retire-mac)")
 
     try:
         words, data = load_program(args)
@@ -323,9 +341,11 @@ def main():
 
     controller = model.controller
     if args.out:
-        write_runs(args.out, [[commit.line() for commit in commits] for commits, _ in model.runs])
+        write_runs(args.out, [[commit.line() for commit in run[0]] for run in model.runs])
     if args.retire_alu:
-        write_runs(args.retire_alu, [[f"{cycle} {pc:08x}" for cycle, pc in sorted(retires)] for _, retires in model.runs])
+        write_runs(args.retire_alu, [[f"{cycle} {pc:08x}" for cycle, pc in sorted(run[1])] for run in model.runs])
+    if args.retire_mac:
+        write_runs(args.retire_mac, [[f"{cycle} {pc:08x}" for cycle, pc in sorted(run[2])] for run in model.runs])
     if args.banks:
         write_banks(model.banks, args.banks)
     if args.sysmem_expect:
@@ -337,14 +357,15 @@ def main():
             for entry in model.dma.lists:
                 events.write(f"{entry['cycle']} dma {entry['head']:08x} cause {entry['cause']} descriptors {entry['descriptors']}\n")
 
-    retires = sum(len(retired) for _, retired in model.runs)
+    retires = sum(len(run[1]) for run in model.runs)
+    mac_retires = sum(len(run[2]) for run in model.runs)
     if status == 0 and controller.end_value != 1:
         print(f"run_top: the program ends with fail code {controller.end_value:#x}", file=sys.stderr)
         status = 1
     elif status == 0:
         print(
             f"run_top: {len(model.runs)} runs, {len(controller.commits)} instructions in the last, "
-            f"{retires} ALU retires, end in cycle {controller.end_cycle}"
+            f"{retires} ALU and {mac_retires} MAC retires, end in cycle {controller.end_cycle}"
         )
 
     # Comparisons with the RTL logs, one run at a time
@@ -354,6 +375,8 @@ def main():
         comparisons.append(("compare_trace.py", args.out, args.compare_commits, []))
     if args.compare_retire_alu:
         comparisons.append(("compare_retire.py", args.retire_alu, args.compare_retire_alu, ["--label", "alu"]))
+    if args.compare_retire_mac:
+        comparisons.append(("compare_retire.py", args.retire_mac, args.compare_retire_mac, ["--label", "mac"]))
     for script, expected, measured_path, options in comparisons:
         try:
             pairs = split_runs(expected, measured_path, len(model.runs))

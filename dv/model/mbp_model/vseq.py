@@ -2,6 +2,7 @@
 # vseq.py  ALU cluster queue, start rule, step timing and faults
 # ============================================================================
 
+import dataclasses
 from dataclasses import dataclass, field
 from fractions import Fraction
 
@@ -202,9 +203,17 @@ def plan(operation, start):
 
 
 class AluCluster(ClusterPort):
-    def __init__(self, ownership, banks):
+    OWNER = xbar.ALU
+    CFG_COUNT = ALU_CFG_COUNT
+    OVERFLOW_MASK = 0xFF
+    FAULT_EVENT = 0
+
+    def __init__(self, ownership, banks, raise_event=None):
         self.ownership = ownership
         self.banks = banks
+        self.raise_event = raise_event
+        self.peers = []
+        self.finishing = False
         self.operations = []
         self.accumulators = calu.Accumulators()
         self.overflow_events = []
@@ -219,7 +228,7 @@ class AluCluster(ClusterPort):
 
     def configuration(self):
         """Configuration registers after every write that was not dropped by a fault."""
-        config = [0] * ALU_CFG_COUNT
+        config = [0] * self.CFG_COUNT
         for item in self.operations:
             if item.is_config and item.dropped_at is None:
                 config[item.entry.func] = item.entry.rs1_value & MASK32
@@ -242,7 +251,7 @@ class AluCluster(ClusterPort):
                 start = max(start, operations[-1].last_read() + 1)
             if not operation.config_error:
                 start = self.start_rule(operation, operations, start)
-            plan(operation, start)
+            self.plan(operation, start)
         self.operations.append(operation)
         entry.start = operation.start
 
@@ -295,13 +304,13 @@ class AluCluster(ClusterPort):
         except xbar.DescriptorError as error:
             operation.config_error = str(error)
 
-    @staticmethod
-    def start_rule(operation, earlier, start):
+    def plan(self, operation, start):
+        plan(operation, start)
+
+    def start_rule(self, operation, earlier, start):
         """Earliest start cycle from start on that meets rules 2 to 4."""
-        trial = Operation(operation.entry, operation.index, operation.config)
-        for name in ("op", "load_mode", "clear", "length", "operand", "streams"):
-            setattr(trial, name, getattr(operation, name))
-        plan(trial, 0)
+        trial = dataclasses.replace(operation, reads=[], stores=[], dumps=[], updates=[], start=None)
+        self.plan(trial, 0)
         first_store = trial.first_store()
         read_banks = {stream.bank for name, stream in operation.streams.items() if name != "S"}
 
@@ -325,6 +334,8 @@ class AluCluster(ClusterPort):
 
     def add_fault(self, operation, cut, visible, cause):
         self.faults.append({"cut": cut, "visible": visible, "cause": cause, "pc": operation.entry.pc, "cleared": None})
+        if self.raise_event:
+            self.raise_event(self.FAULT_EVENT, visible)
         for item in self.operations:
             if item.dropped_at is None and item.start is not None and item.start > cut:
                 item.dropped_at = cut
@@ -339,7 +350,7 @@ class AluCluster(ClusterPort):
         if cached is None or cached[0] != self.ownership.version:
             first = None
             for access in operation.reads + operation.stores:
-                if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != xbar.ALU:
+                if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
                     if first is None or access.cycle < first:
                         first = access.cycle
             cached = operation.refused = (self.ownership.version, first)
@@ -411,7 +422,20 @@ class AluCluster(ClusterPort):
     # ------------------------------------------------------------------------
 
     def finish(self, bound, final=False):
-        """Compute the data of settled operations in order; bound is the last settled step cycle."""
+        """Compute the data of settled operations in order; bound is the last settled step cycle.
+
+        The other cluster first completes the operations that ended before
+        this one's first read, so data handed over between clusters is seen.
+        """
+        if self.finishing:
+            return
+        self.finishing = True
+        try:
+            self.finish_settled(bound, final)
+        finally:
+            self.finishing = False
+
+    def finish_settled(self, bound, final):
         for operation in self.operations[self.finished_upto:]:
             if operation.finished or operation.is_config:
                 if self.operations[self.finished_upto] is operation:
@@ -425,6 +449,9 @@ class AluCluster(ClusterPort):
             last = max([access.cycle for access in operation.reads + operation.stores] + [operation.start])
             if not final and operation.cut is None and last > bound:
                 return
+            if not operation.config_error:
+                for peer in self.peers:
+                    peer.resolve(min(last, operation.start + READ_OFFSET) + 1)
             self.execute(operation)
             operation.finished = True
             if self.operations[self.finished_upto] is operation:
@@ -443,7 +470,7 @@ class AluCluster(ClusterPort):
         for access in operation.reads + operation.stores:
             if cut is not None and access.cycle > cut:
                 continue
-            if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != xbar.ALU:
+            if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
                 continue
             banks.count(access.bank, len(access.elements), access.cycle + ENTER_DELAY, access.kind != "read")
 
@@ -473,7 +500,7 @@ class AluCluster(ClusterPort):
         for access in operation.stores:
             if not self.stored(operation, access):
                 continue
-            if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != xbar.ALU:
+            if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
                 continue
             for n in access.elements:
                 if n in results:
@@ -568,17 +595,19 @@ class AluCluster(ClusterPort):
         value = 0
         for _, is_set, bits in sorted(events):
             value = value | bits if is_set else value & ~bits
-        return value & 0xFF
+        return value & self.OVERFLOW_MASK
 
 
 class VseqRegisters(RegisterDevice):
-    """VALU page."""
+    """VALU page, and the common part of the VMAC page."""
+
+    PAGE = VALU_PAGE
 
     def __init__(self, cluster):
         self.cluster = cluster
 
     def read(self, address, cycle):
-        offset = address - REG_BASE - VALU_PAGE * PAGE_BYTES
+        offset = address - REG_BASE - self.PAGE * PAGE_BYTES
         cluster = self.cluster
         cluster.resolve(cycle)
         if offset == VSEQ_STATUS:
@@ -600,12 +629,12 @@ class VseqRegisters(RegisterDevice):
         return False, 0
 
     def write(self, address, value, cycle):
-        offset = address - REG_BASE - VALU_PAGE * PAGE_BYTES
+        offset = address - REG_BASE - self.PAGE * PAGE_BYTES
         if offset == VSEQ_CTRL:
             if value & 1:
                 self.cluster.clear_fault(cycle)
             return True
         if offset == VSEQ_ACC_OVF:
-            self.cluster.overflow_clears.append((cycle, value & 0xFF))
+            self.cluster.overflow_clears.append((cycle, value & self.cluster.OVERFLOW_MASK))
             return True
         return offset in (VSEQ_STATUS, VSEQ_FAULT_PC, VSEQ_RETIRED)

@@ -1,0 +1,345 @@
+# ============================================================================
+# vmac.py  MAC cluster queue, step timing, result FIFO and VMAC page
+# ============================================================================
+
+from fractions import Fraction
+
+from . import cmac, xbar
+from .iss import MASK32, PAGE_BYTES, REG_BASE
+from .vseq import (
+    CFG_A0,
+    CFG_A1,
+    CFG_B0,
+    CFG_B1,
+    CFG_POST,
+    CFG_S0,
+    CFG_S1,
+    DATA_DELAY,
+    ENTER_DELAY,
+    RATES,
+    READ_OFFSET,
+    Access,
+    AluCluster,
+    VseqRegisters,
+    allowed_rate,
+)
+
+# ============================================================================
+# Pipeline depths of the MAC cluster
+# ============================================================================
+
+UPDATE_OFFSET = 7
+SEARCH_OFFSET = 8
+ELEMENT_STORE_OFFSET = 9
+DUMP_STORE_OFFSET = 11
+CLEAR_OFFSET = 7
+
+BFLY_RATE = Fraction(2)
+MAC_CFG_COUNT = 7
+MAC_FAULT_EVENT = 1
+MAC_FIFO_EVENT = 11
+
+VMAC_PAGE = 5
+VMAC_RES_MAX = 0x020
+VMAC_RES_INDEX = 0x024
+VMAC_RES_STATUS = 0x028
+RES_OVERFLOW = 1 << 8
+
+ACCUMULATING = (cmac.OP_CMAC, cmac.OP_MAG2)
+STREAMS = {
+    cmac.OP_CMAC: ("A", "B"),
+    cmac.OP_CMUL: ("A", "B", "S"),
+    cmac.OP_MAG2: ("A",),
+    cmac.OP_SEARCH: ("A",),
+    cmac.OP_BFLY: ("A", "B", "S"),
+    cmac.OP_COPY: ("A", "S"),
+}
+
+
+# ============================================================================
+# Operation plan
+# ============================================================================
+
+
+def element_rate(operation):
+    """Largest rate that every element stream and the dump pacing (R = 1) allow."""
+    op = operation.op
+    streams = operation.streams
+    if op == cmac.OP_BFLY:
+        return BFLY_RATE
+    period = operation.config[CFG_POST] & 0x1FFF
+    names = [name for name in STREAMS[op] if name in streams]
+    limit = allowed_rate([Fraction(streams[name].rate()) for name in names])
+    store_rate = Fraction(streams["S"].rate()) if "S" in streams else None
+    for candidate in RATES:
+        if candidate > limit:
+            continue
+        if op in ACCUMULATING and period > 0:
+            per_step = int(max(candidate, 1))
+            if period % per_step or candidate / period > store_rate:
+                continue
+        return candidate
+    raise ValueError("no element rate")
+
+
+def plan(operation, start):
+    """Place every step, store, update and the retire of an operation starting in cycle start."""
+    operation.start = start
+    if operation.config_error:
+        return
+    op = operation.op
+    streams = operation.streams
+    period = operation.config[CFG_POST] & 0x1FFF
+    rate = element_rate(operation)
+    operation.rate = rate
+    per_step = int(max(rate, 1))
+    interval = 1 if rate >= 1 else int(1 / rate)
+    operation.per_step, operation.interval = per_step, interval
+    length = operation.length
+    operation.steps = -(-length // per_step)
+
+    # Read steps, updates and element results
+    operation.search_updates = []
+    for step in range(operation.steps):
+        first = step * per_step
+        elements = list(range(first, min(length, first + per_step)))
+        presented = start + READ_OFFSET + step * interval
+        for name in ("A", "B"):
+            if name in streams:
+                operation.reads.append(Access(presented, name, streams[name].bank, elements, "read", step))
+        if op in ACCUMULATING:
+            operation.updates.append((start + UPDATE_OFFSET + step * interval, step, elements))
+        elif op == cmac.OP_SEARCH:
+            operation.search_updates.append(start + SEARCH_OFFSET + step * interval)
+        elif op == cmac.OP_BFLY:
+            results = [index for n in elements for index in (2 * n, 2 * n + 1)]
+            operation.stores.append(
+                Access(start + ELEMENT_STORE_OFFSET + step * interval, "S", streams["S"].bank, results, "element", step)
+            )
+        else:
+            operation.stores.append(
+                Access(start + ELEMENT_STORE_OFFSET + step * interval, "S", streams["S"].bank, elements, "element", step)
+            )
+
+    # One dump result after every full period
+    if op in ACCUMULATING and period > 0:
+        for n in range(period - 1, length, period):
+            step = n // per_step
+            cycle = start + DUMP_STORE_OFFSET + step * interval
+            operation.dumps.append((n, None, cycle))
+            operation.stores.append(Access(cycle, "S", streams["S"].bank, [len(operation.dumps) - 1], "dump", step))
+
+    # Retire cycle
+    if op == cmac.OP_SEARCH:
+        operation.retire = operation.search_updates[-1]
+        return
+    ends = [access.cycle + ENTER_DELAY for access in operation.stores]
+    ends += [cycle for cycle, _, _ in operation.updates]
+    operation.retire = max(ends) if ends else operation.last_read() + DATA_DELAY
+
+
+# ============================================================================
+# MAC cluster
+# ============================================================================
+
+
+class MacCluster(AluCluster):
+    OWNER = xbar.MAC
+    CFG_COUNT = MAC_CFG_COUNT
+    OVERFLOW_MASK = 0xF
+    FAULT_EVENT = MAC_FAULT_EVENT
+
+    def __init__(self, ownership, banks, raise_event=None):
+        super().__init__(ownership, banks, raise_event)
+        self.accumulators = cmac.Accumulators()
+        self.fifo = cmac.ResultFifo()
+        self.pushes = []
+        self.fifo_upto = 0
+        self.fifo_overflow_events = []
+        self.fifo_overflow_clears = []
+
+    def plan(self, operation, start):
+        plan(operation, start)
+
+    def decode(self, operation):
+        entry = operation.entry
+        config = operation.config
+        op = entry.func
+        operation.op = op
+        operation.conj = bool(entry.mods & cmac.MOD_CONJ)
+        operation.clear = bool(entry.mods & cmac.MOD_CLR) and op in ACCUMULATING
+        operation.length = entry.rs1_value
+        operation.operand = entry.rs2_value
+        period = config[CFG_POST] & 0x1FFF
+        names = list(STREAMS[op])
+        if op in ACCUMULATING and period > 0:
+            names.append("S")
+        words = {"A": (CFG_A0, CFG_A1), "B": (CFG_B0, CFG_B1), "S": (CFG_S0, CFG_S1)}
+        for name in names:
+            first, second = words[name]
+            operation.streams[name] = xbar.Stream(config[first], config[second])
+
+        try:
+            for stream in operation.streams.values():
+                stream.check()
+            banks = [stream.bank for stream in operation.streams.values()]
+            if len(set(banks)) != len(banks):
+                raise xbar.DescriptorError("two streams on one bank")
+            if period > 4096:
+                raise xbar.DescriptorError("dump period above 4096")
+            if op == cmac.OP_BFLY:
+                if operation.operand & 0xF > cmac.STAGE_MAX:
+                    raise xbar.DescriptorError("butterfly stage above 9")
+                streams = operation.streams
+                if min(streams["A"].rate(), streams["B"].rate()) < 2 or streams["S"].rate() < 4:
+                    raise xbar.DescriptorError("butterfly stream rates")
+        except xbar.DescriptorError as error:
+            operation.config_error = str(error)
+
+    # ------------------------------------------------------------------------
+    # Data path
+    # ------------------------------------------------------------------------
+
+    def execute(self, operation):
+        cut = operation.cut
+        banks = self.banks
+        if operation.config_error:
+            return
+
+        # Counters of accepted steps
+        for access in operation.reads + operation.stores:
+            if cut is not None and access.cycle > cut:
+                continue
+            if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
+                continue
+            banks.count(access.bank, len(access.elements), access.cycle + ENTER_DELAY, access.kind != "read")
+
+        def used(step):
+            return cut is None or operation.start + READ_OFFSET + step * operation.interval + DATA_DELAY <= cut
+
+        streams = operation.streams
+
+        def load(name, n):
+            stream = streams[name]
+            return banks.read(stream.bank, stream.offset(n))
+
+        op = operation.op
+        results = {}
+        if op in ACCUMULATING:
+            results = self.accumulate(operation, load, used)
+        elif op == cmac.OP_SEARCH:
+            self.search(operation, load, used)
+        else:
+            for access in operation.stores:
+                if not used(access.step):
+                    continue
+                step_elements = range(access.step * operation.per_step, min(operation.length, (access.step + 1) * operation.per_step))
+                for n in step_elements:
+                    if op == cmac.OP_CMUL:
+                        results[n] = cmac.cmul(load("A", n), load("B", n), operation.conj)
+                    elif op == cmac.OP_COPY:
+                        results[n] = cmac.copy(load("A", n))
+                    else:
+                        stage = operation.operand & 0xF
+                        first = (operation.operand >> 16) & 0x1FF
+                        k = cmac.twiddle_index(stage, first, n)
+                        results[2 * n], results[2 * n + 1] = cmac.butterfly(load("A", n), load("B", n), k, operation.conj)
+
+        for access in operation.stores:
+            if not self.stored(operation, access):
+                continue
+            if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
+                continue
+            for index in access.elements:
+                if index in results:
+                    banks.write(access.bank, streams["S"].offset(index), results[index])
+
+        if cut is None or operation.retire <= cut + 1:
+            self.retires.append((operation.retire, operation.entry.pc))
+
+    def accumulate(self, operation, load, used):
+        accumulators = self.accumulators
+        post = operation.config[CFG_POST]
+        period = post & 0x1FFF
+        shift = (post >> 16) & 0x1F
+        product_shift = operation.operand & 7
+        if operation.clear:
+            accumulators.clear()
+        results = {}
+        for n in range(operation.length):
+            step = n // operation.per_step
+            if not used(step):
+                break
+            a = cmac.unpack(load("A", n))
+            if operation.op == cmac.OP_CMAC:
+                term = cmac.cmac_term(a, cmac.unpack(load("B", n)), operation.conj, product_shift)
+            else:
+                term = cmac.mag2_term(a, product_shift)
+            before = accumulators.overflow
+            accumulators.add(n % operation.per_step, term)
+            if accumulators.overflow != before:
+                update_cycle = operation.start + UPDATE_OFFSET + step * operation.interval
+                self.overflow_events.append((update_cycle, accumulators.overflow & ~before))
+            if period and (n + 1) % period == 0:
+                results[len(results)] = accumulators.dump(shift)
+        return results
+
+    def search(self, operation, load, used):
+        best, index = 0, 0
+        for n in range(operation.length):
+            if not used(n // operation.per_step):
+                break
+            value = cmac.magnitude(cmac.unpack(load("A", n)))
+            if value > best:
+                best, index = value, n
+        if operation.cut is None or operation.retire <= operation.cut + 1:
+            self.pushes.append((operation.retire, best, index))
+
+    # ------------------------------------------------------------------------
+    # Result FIFO
+    # ------------------------------------------------------------------------
+
+    def advance_fifo(self, cycle):
+        """Apply the pushes made before cycle; a pop in a cycle comes before that cycle's push."""
+        self.resolve(cycle)
+        while self.fifo_upto < len(self.pushes) and self.pushes[self.fifo_upto][0] < cycle:
+            when, best, index = self.pushes[self.fifo_upto]
+            if not self.fifo.push(best, index):
+                self.fifo_overflow_events.append(when)
+                if self.raise_event:
+                    self.raise_event(MAC_FIFO_EVENT, when)
+            self.fifo_upto += 1
+
+    def fifo_overflow(self, cycle):
+        sets = [when for when in self.fifo_overflow_events if when < cycle]
+        clears = [when for when in self.fifo_overflow_clears if when < cycle]
+        return bool(sets) and (not clears or max(sets) >= max(clears))
+
+
+class VmacRegisters(VseqRegisters):
+    """VMAC page."""
+
+    PAGE = VMAC_PAGE
+
+    def read(self, address, cycle):
+        offset = address - REG_BASE - self.PAGE * PAGE_BYTES
+        cluster = self.cluster
+        if offset in (VMAC_RES_MAX, VMAC_RES_INDEX, VMAC_RES_STATUS):
+            cluster.advance_fifo(cycle)
+            if offset == VMAC_RES_MAX:
+                return True, cluster.fifo.peek()[0] & MASK32
+            if offset == VMAC_RES_INDEX:
+                return True, cluster.fifo.pop()[1]
+            value = cluster.fifo.level() | (RES_OVERFLOW if cluster.fifo_overflow(cycle) else 0)
+            return True, value
+        return super().read(address, cycle)
+
+    def write(self, address, value, cycle):
+        offset = address - REG_BASE - self.PAGE * PAGE_BYTES
+        if offset in (VMAC_RES_MAX, VMAC_RES_INDEX):
+            return True
+        if offset == VMAC_RES_STATUS:
+            if value & RES_OVERFLOW:
+                self.cluster.fifo_overflow_clears.append(cycle)
+            return True
+        return super().write(address, value, cycle)
