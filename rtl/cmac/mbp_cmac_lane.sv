@@ -110,7 +110,8 @@ module mbp_cmac_lane
     value_im = wide_t'(sum_im);
     if (ctl_2_i.accumulate) begin
       value_re = wide_t'(sum_re) >>> ctl_2_i.shift;
-      value_im = ctl_2_i.square ? '0 : wide_t'(sum_im) >>> ctl_2_i.shift;
+      value_im = wide_t'(sum_im) >>> ctl_2_i.shift;
+      if (ctl_2_i.square) value_im = '0;
     end else if (ctl_2_i.kind == MAC_KIND_CMUL) begin
       value_re = wide_t'(sum_re) <<< 1;
       value_im = wide_t'(sum_im) <<< 1;
