@@ -1,0 +1,240 @@
+#!/usr/bin/env python3
+# ============================================================================
+# mbp_cmac_cases.py  MAC datapath cases and their expected results
+# ============================================================================
+
+import argparse
+import os
+import random
+import sys
+from pathlib import Path
+
+HERE = Path(__file__).resolve().parent
+sys.path.insert(0, str(HERE.parents[1] / "model"))
+from mbp_model import cmac  # noqa: E402
+
+FULL = 0x8000_8000
+MAX_WORD = 0x7FFF_7FFF
+EDGE_WORDS = [0, FULL, MAX_WORD, 0x8000_7FFF, 0x7FFF_8000, 0x0001_FFFF, 0xFFFF_0001, 0x4000_C000]
+
+
+# ============================================================================
+# Case builder and model run
+# ============================================================================
+
+
+class Cases:
+    def __init__(self):
+        self.lines = []
+        self.expected = []
+        self.acc = cmac.Accumulators()
+        self.fifo = cmac.ResultFifo()
+        self.drops = 0
+
+    def op(self, kind, a, b=None, conj=False, clear=False, shift=0, stage=0, base=0,
+           log_e=2, interval=1, period=0, post_shift=0, gap=12):
+        length = len(a)
+        b = b if b is not None else [0] * length
+        operand = (stage | (base << 16)) if kind == cmac.OP_BFLY else shift
+        self.lines.append("op %d %d %d %x %d %d %d %d %d %d" % (
+            kind, int(conj), int(clear), operand, log_e, interval, period, post_shift, length, gap))
+        self.lines.extend("%08x %08x" % (a[n], b[n]) for n in range(length))
+        per_step = 1 << log_e
+
+        if kind in (cmac.OP_CMAC, cmac.OP_MAG2):
+            if clear:
+                self.acc.clear()
+            dumps = cmac.accumulate(self.acc, kind, a, b, conj, shift, per_step, period, post_shift)
+            for number, word in enumerate(dumps):
+                self.expected.append("store %d 1 %08x" % (int(number == 0), word))
+        elif kind == cmac.OP_SEARCH:
+            maximum, index = cmac.search(a)
+            if not self.fifo.push(maximum, index):
+                self.drops += 1
+        else:
+            if kind == cmac.OP_CMUL:
+                words = [cmac.cmul(a[n], b[n], conj) for n in range(length)]
+            elif kind == cmac.OP_COPY:
+                words = [cmac.copy(word) for word in a]
+            else:
+                words = cmac.bfly(a, b, stage, base, conj)
+            group = 2 * per_step if kind == cmac.OP_BFLY else per_step
+            for start in range(0, len(words), group):
+                chunk = words[start:start + group]
+                self.expected.append("store %d %d %s" % (
+                    int(start == 0), len(chunk), " ".join("%08x" % w for w in chunk)))
+
+    def read_fifo(self, reads):
+        self.lines.append("fifo %d" % reads)
+        for _ in range(reads):
+            maximum, index = self.fifo.pop()
+            self.expected.append("fifo %08x %03x" % (maximum, index))
+
+    def status(self):
+        self.lines.append("status")
+        self.expected.append("status %d %d drops %d" % (self.fifo.level(), int(self.fifo.overflow), self.drops))
+        self.fifo.overflow = False
+        self.drops = 0
+
+    def overflow(self):
+        self.lines.append("ovf")
+        self.expected.append("ovf %x" % self.acc.overflow)
+        self.acc.overflow = 0
+
+
+def words(rng, count, edge=0.1, scale=0xFFFF):
+    result = []
+    for _ in range(count):
+        if rng.random() < edge:
+            result.append(rng.choice(EDGE_WORDS))
+        else:
+            re = rng.randint(-scale // 2 - 1, scale // 2) & 0xFFFF
+            im = rng.randint(-scale // 2 - 1, scale // 2) & 0xFFFF
+            result.append((re << 16) | im)
+    return result
+
+
+# ============================================================================
+# Directed cases
+# ============================================================================
+
+
+def directed(cases, rng):
+    # Element operations at every rate
+    for log_e, interval in ((2, 1), (1, 1), (0, 1), (0, 2), (0, 16)):
+        cases.op(cmac.OP_CMUL, words(rng, 11), words(rng, 11), log_e=log_e, interval=interval)
+        cases.op(cmac.OP_CMUL, words(rng, 9), words(rng, 9), conj=True, log_e=log_e, interval=interval)
+        cases.op(cmac.OP_COPY, words(rng, 7), log_e=log_e, interval=interval)
+
+    # Products of full-scale parts and rounding ties
+    cases.op(cmac.OP_CMUL, EDGE_WORDS * 2, EDGE_WORDS[::-1] * 2)
+    cases.op(cmac.OP_CMUL, EDGE_WORDS * 2, EDGE_WORDS[::-1] * 2, conj=True)
+    ties = [0x0001_0001, 0x0003_0003, 0xFFFF_FFFF, 0x4000_4000]
+    cases.op(cmac.OP_CMUL, ties * 3, [0x4000_0000, 0xC000_0000, 0x0000_4000] * 4)
+
+    # Accumulation with dumps, product shifts and POST shifts
+    for shift in range(5):
+        cases.op(cmac.OP_CMAC, words(rng, 32), words(rng, 32), clear=True, shift=shift, period=8,
+                 post_shift=rng.randint(0, 31))
+    cases.op(cmac.OP_CMAC, words(rng, 16), words(rng, 16), conj=True, clear=True, period=4, post_shift=16)
+    cases.op(cmac.OP_MAG2, words(rng, 24), clear=True, shift=2, period=12, post_shift=20, log_e=2)
+    cases.op(cmac.OP_MAG2, words(rng, 6), clear=True, period=3, post_shift=1, log_e=0, interval=2)
+
+    # No dumps: accumulation carries over into the next operation
+    cases.op(cmac.OP_CMAC, words(rng, 10), words(rng, 10), clear=True)
+    cases.op(cmac.OP_MAG2, words(rng, 6), shift=4)
+    cases.op(cmac.OP_CMAC, words(rng, 8), words(rng, 8), period=8, post_shift=12)
+    cases.op(cmac.OP_CMAC, [FULL] * 8, [FULL] * 8, clear=True, period=4, post_shift=0)
+
+    # Saturation of the 40-bit accumulators, then an exact pass with shift 2
+    cases.op(cmac.OP_CMAC, [FULL] * 2100, [0x8000_7FFF] * 2100, clear=True)
+    cases.overflow()
+    cases.op(cmac.OP_CMAC, [FULL] * 8, [FULL] * 8, period=8, post_shift=31)
+    cases.op(cmac.OP_CMAC, [0xC000_C000] * 2048, [0xC000_C000] * 2048, clear=True, shift=2)
+    cases.overflow()
+    cases.op(cmac.OP_MAG2, [FULL] * 4, period=4, post_shift=24)
+
+    # Searches with ties, zeros and every rate
+    cases.op(cmac.OP_SEARCH, [0] * 9)
+    cases.op(cmac.OP_SEARCH, [0x0003_0004, 0x0004_0003, 0x0005_0000, 0x0000_0005, 0x0003_0004])
+    cases.op(cmac.OP_SEARCH, words(rng, 37), log_e=1)
+    cases.op(cmac.OP_SEARCH, [0x1000_0000] * 3 + [FULL] + [0x8000_0000] * 5, log_e=0, interval=4)
+    cases.op(cmac.OP_SEARCH, words(rng, 4096, edge=0.0, scale=0x3FFF))
+    cases.read_fifo(6)
+    cases.status()
+
+    # Ten back-to-back searches into eight entries
+    for _ in range(10):
+        cases.op(cmac.OP_SEARCH, words(rng, rng.randint(2, 12)), gap=rng.randint(1, 3))
+    cases.status()
+    cases.read_fifo(9)
+    cases.status()
+
+    # Butterflies of every stage, both directions, with a partial last step
+    for stage in range(10):
+        length = rng.choice([2, 5, 8, 16])
+        base = rng.randint(0, 511)
+        cases.op(cmac.OP_BFLY, words(rng, length), words(rng, length), stage=stage, base=base,
+                 log_e=1, conj=bool(stage & 1))
+    cases.op(cmac.OP_BFLY, [FULL] * 4, [FULL] * 4, stage=9, base=128, log_e=1)
+    cases.op(cmac.OP_BFLY, [MAX_WORD] * 4, [FULL] * 4, stage=2, base=1, log_e=1, conj=True)
+    cases.overflow()
+
+
+# ============================================================================
+# Random cases
+# ============================================================================
+
+
+def randomized(cases, rng, count):
+    for _ in range(count):
+        kind = rng.choice([cmac.OP_CMAC, cmac.OP_CMUL, cmac.OP_MAG2, cmac.OP_SEARCH, cmac.OP_BFLY, cmac.OP_COPY])
+        length = rng.choice([2, 3, 4, 5, 7, 8, 16, 33, 64, 100, 257])
+        gap = rng.randint(4, 14)
+        conj = rng.random() < 0.5
+        if kind == cmac.OP_BFLY:
+            cases.op(kind, words(rng, length), words(rng, length), conj=conj, stage=rng.randint(0, 9),
+                     base=rng.randint(0, 511), log_e=1, gap=gap)
+            continue
+        log_e = rng.choice([0, 1, 2])
+        interval = rng.choice([1, 2, 4, 8, 16]) if log_e == 0 and length < 40 else 1
+        if kind in (cmac.OP_CMAC, cmac.OP_MAG2):
+            period = rng.choice([0, 1 << log_e, 4 << log_e, 12 << log_e, length])
+            if period % (1 << log_e):
+                period = 0
+            cases.op(kind, words(rng, length), words(rng, length), conj=conj, clear=rng.random() < 0.7,
+                     shift=rng.randint(0, 4), log_e=log_e, interval=interval, period=period,
+                     post_shift=rng.randint(0, 31), gap=gap)
+        else:
+            cases.op(kind, words(rng, length), words(rng, length), conj=conj, log_e=log_e,
+                     interval=interval, gap=gap)
+    cases.read_fifo(8)
+    cases.status()
+    cases.overflow()
+
+
+# ============================================================================
+# Entry points
+# ============================================================================
+
+
+def generate(out_dir, seed):
+    rng = random.Random(seed)
+    cases = Cases()
+    directed(cases, rng)
+    randomized(cases, rng, 60)
+    out_dir.mkdir(parents=True, exist_ok=True)
+    (out_dir / "cases.txt").write_text("\n".join(cases.lines) + "\n")
+    (out_dir / "expected.txt").write_text("\n".join(cases.expected) + "\n")
+    print("cases: %d lines, %d expected results" % (len(cases.lines), len(cases.expected)))
+
+
+def check(out_dir):
+    expected = (out_dir / "expected.txt").read_text().split("\n")
+    results = (out_dir / "results.txt").read_text().split("\n")
+    errors = 0
+    for number in range(max(len(expected), len(results))):
+        want = expected[number] if number < len(expected) else "<none>"
+        got = results[number] if number < len(results) else "<none>"
+        if want != got:
+            errors += 1
+            if errors <= 10:
+                print("line %d: expected '%s', got '%s'" % (number + 1, want, got))
+    print("%d of %d result lines differ" % (errors, len(expected)))
+    return 1 if errors else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description="MAC datapath cases from the reference model")
+    parser.add_argument("dir", type=Path)
+    parser.add_argument("seed", type=int, nargs="?", default=1)
+    parser.add_argument("--check", action="store_true", help="compare results.txt with expected.txt")
+    args = parser.parse_args()
+    if args.check:
+        return check(args.dir)
+    generate(args.dir, args.seed)
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

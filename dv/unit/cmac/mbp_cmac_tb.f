@@ -1,0 +1,16 @@
+// ============================================================================
+// mbp_cmac_tb.f  File list of the MAC datapath testbench
+// ============================================================================
+rtl/pkg/mbp_pkg.sv
+rtl/vseq/mbp_vseq_pkg.sv
+rtl/cmac/mbp_cmac_pkg.sv
+rtl/cmac/mbp_cmac_twiddle.sv
+rtl/cmac/mbp_cmac_lane.sv
+rtl/cmac/mbp_cmac_search.sv
+rtl/cmac/mbp_cmac_dump.sv
+rtl/cmac/mbp_cmac_fifo.sv
+rtl/cmac/mbp_cmac.sv
+dv/bind/mbp_cmac_chk.sv
+dv/bind/mbp_cmac_lane_chk.sv
+dv/bind/mbp_mac_bind.sv
+dv/unit/cmac/mbp_cmac_tb.sv
