@@ -1581,6 +1581,11 @@ bit of ``VMAC_RES_STATUS`` and raises MAC_FIFO. ``VMAC_RES_MAX`` and
 m-1. Reads of an empty FIFO return 0 and pop nothing. A core reset empties
 the FIFO and clears the overflow bit.
 
+A pop frees its entry for a push in the same cycle, so a push into a full
+FIFO that is popped in that cycle is taken. MAC_FIFO is raised in the cycle
+of the dropped push. A drop in the cycle of a write that clears the
+overflow bit leaves the bit set.
+
 Faults
 ------
 
@@ -1590,8 +1595,10 @@ operation's start cycle, which is then F. A fault works as follows:
 
 * steps presented up to F complete, and nothing is presented from F+1;
 * read data that reached the port by F still makes its accumulator
-  updates, up to F+2, and sets the overflow flags, but its results are not
-  stored;
+  updates, up to F+2 in the ALU cluster and F+3 in the MAC cluster, and
+  sets the overflow flags, but its results are not stored. In the MAC
+  cluster a dump period that such data completes still clears the
+  accumulators;
 * operations whose retire cycle is at or before F+1 retire, even one that
   made the refused step. Apart from an operation whose configuration error
   is the fault, no operation or configuration write starts in F;
