@@ -26,7 +26,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mbp_job_if.sv" -match "*'entry'*"
 // built yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mbp_own_if.sv" -match "*'pending'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mbp_own_if.sv" -match "*'refused'*"
-
-// The code generator, which consumes advance and count, is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mbp_code_if.sv" -match "*'advance'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mbp_code_if.sv" -match "*'count'*"

@@ -118,6 +118,7 @@ module mbp_top
     page_present[PAGE_XBAR] = 1'b1;
     page_present[PAGE_DMA]  = 1'b1;
     page_present[PAGE_VALU] = 1'b1;
+    page_present[PAGE_CGEN] = HAS_CGEN;
     page_present[PAGE_MBX]  = 1'b1;
   end
 
@@ -157,7 +158,7 @@ module mbp_top
 
   // Absent pages
   for (genvar p = 0; p < NUM_PAGES; p++) begin : g_absent
-    if ((p == PAGE_VMAC) || (p == PAGE_CGEN) || (p == PAGE_DFE)) begin : g_tie
+    if ((p == PAGE_VMAC) || (p == PAGE_DFE)) begin : g_tie
       assign page_bus[p].err   = 1'b0;
       assign page_bus[p].rdata = '0;
     end
@@ -197,8 +198,7 @@ module mbp_top
   logic [     3:0] host_tcm_wstrb;
   logic [XLEN-1:0] host_tcm_rdata;
 
-  // The MAC cluster and the code generator are not built yet, so their
-  // instructions trap
+  // The MAC cluster is not built yet, so its instructions trap
   assign mac_vq.full    = 1'b0;
   assign mac_vq.faulted = 1'b0;
   assign mac_vq.started = 1'b0;
@@ -211,7 +211,7 @@ module mbp_top
       .core_in_reset_i (core_rst),
       .alu_present_i   (1'b1),
       .mac_present_i   (1'b0),
-      .cgen_present_i  (1'b0),
+      .cgen_present_i  (HAS_CGEN),
       .bfly_present_i  (1'b0),
       .regbus          (ctl_bus),
       .alu_vq          (alu_vq),
@@ -234,9 +234,7 @@ module mbp_top
 
   logic alu_irq_fault;
 
-  assign code.present = 1'b0;
-  assign code.chip    = '0;
-  assign alu_faulted  = alu_vq.faulted;
+  assign alu_faulted = alu_vq.faulted;
 
   mbp_alu_cluster u_alu (
       .clk_i      (clk_i),
@@ -262,6 +260,27 @@ module mbp_top
       assign port_bus[p].count = '0;
       assign port_bus[p].wdata = '0;
     end
+  end
+
+  // ==========================================================================
+  // Code generator
+  // ==========================================================================
+  if (HAS_CGEN) begin : g_cgen
+    mbp_cgen u_cgen (
+        .clk_i (clk_i),
+        .rst_ni(core_rst_n),
+        .bus   (page_bus[PAGE_CGEN]),
+        .code  (code)
+    );
+  end else begin : g_no_cgen
+    logic unused_code;
+
+    // Context code sources trap without the unit, so the chips are never used
+    assign code.present              = 1'b0;
+    assign code.chip                 = '0;
+    assign unused_code               = code.advance || (code.count != '0);
+    assign page_bus[PAGE_CGEN].err   = 1'b0;
+    assign page_bus[PAGE_CGEN].rdata = '0;
   end
 
   // ==========================================================================
