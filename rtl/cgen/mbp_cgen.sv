@@ -69,13 +69,16 @@ module mbp_cgen
     end
   end
 
+  // A polynomial write carries its degree mask
   always_ff @(posedge clk_i) begin
     write_1_q.ctx  <= bus_ctx;
     write_1_q.creg <= bus_reg;
     write_1_q.data <= bus.wdata;
+    write_1_q.low  <= low_mask(bus.wdata[LFSR_W-1:0]);
     write_2_q.ctx  <= write_1_q.ctx;
     write_2_q.creg <= write_1_q.creg;
     write_2_q.data <= write_1_q.data;
+    write_2_q.low  <= write_1_q.low;
   end
 
   // Jump polynomials are only read by jumps, so they are kept as written
@@ -92,39 +95,15 @@ module mbp_cgen
     end
   end
 
-  // Settings as written, before they take effect
-  function automatic ctx_cfg_t written(input ctx_cfg_t base, input cwrite_t write,
-                                       input logic [CTX_W-1:0] ctx);
-    ctx_cfg_t view;
-    view = base;
-    if (write.valid && (write.ctx == ctx)) begin
-      unique case (write.creg)
-        CREG_POLY_A: view.poly_a = write.data[LFSR_W-1:0];
-        CREG_POLY_B: view.poly_b = write.data[LFSR_W-1:0];
-        CREG_MASK_AI: view.mask_ai = write.data[LFSR_W-1:0];
-        CREG_MASK_BI: view.mask_bi = write.data[LFSR_W-1:0];
-        CREG_MASK_AQ: view.mask_aq = write.data[LFSR_W-1:0];
-        CREG_MASK_BQ: view.mask_bq = write.data[LFSR_W-1:0];
-        CREG_OVSF: begin
-          view.code   = write.data[OVSF_CODE_LSB+:OVSF_W];
-          view.log_sf = write.data[OVSF_LOG_SF_LSB+:LOG_SF_W];
-        end
-        CREG_CFG: view.cfg = write.data[CFG_W-1:0];
-        default: ;
-      endcase
-    end
-    return view;
-  endfunction
-
   // ==========================================================================
   // Contexts
   // ==========================================================================
   ctx_cfg_t [NUM_CTX-1:0] ctx_cfg;
+  lfsr_t    [NUM_CTX-1:0] low_a;
+  lfsr_t    [NUM_CTX-1:0] low_b;
   lfsr_t    [NUM_CTX-1:0] state_a;
   lfsr_t    [NUM_CTX-1:0] state_b;
   ovsf_t    [NUM_CTX-1:0] counter;
-  lfsr_t    [NUM_CTX-1:0] next_a;
-  lfsr_t    [NUM_CTX-1:0] next_b;
 
   logic                   land;
   logic     [  CTX_W-1:0] land_ctx;
@@ -141,62 +120,91 @@ module mbp_cgen
         .write_i       (write_2_q.valid && (write_2_q.ctx == CTX_W'(c))),
         .write_reg_i   (write_2_q.creg),
         .write_data_i  (write_2_q.data[WRITE_W-1:0]),
+        .write_low_i   (write_2_q.low),
         .jump_i        (land && (land_ctx == CTX_W'(c))),
         .jump_state_a_i(land_a),
         .jump_state_b_i(land_b),
-        .jump_count_i  (land_chips),
+        .jump_chips_i  (land_chips),
         .chip_o        (code.chip[c]),
         .cfg_o         (ctx_cfg[c]),
+        .low_a_o       (low_a[c]),
+        .low_b_o       (low_b[c]),
         .state_a_o     (state_a[c]),
         .state_b_o     (state_b[c]),
-        .counter_o     (counter[c]),
-        .next_a_o      (next_a[c]),
-        .next_b_o      (next_b[c])
+        .counter_o     (counter[c])
     );
   end
 
   assign code.present = 1'b1;
 
   // ==========================================================================
-  // Jumps
+  // Settings as written
   // ==========================================================================
 
-  // A jump written in m uses the settings written before m. Those of m-1 are
-  // still in the pipeline while the rows are built in m+1.
-  logic              jump_start;
-  lfsr_t             jump_poly_a;
-  lfsr_t             jump_poly_b;
-  logic  [CFG_W-1:0] jump_form;
-  logic              pending_same;
-
-  assign jump_start   = write_1_q.valid && (write_1_q.creg == CREG_JUMP_N);
-  assign pending_same = write_2_q.valid && (write_2_q.ctx == write_1_q.ctx);
+  // Reads and jumps see the writes of m-1 and m-2 that are still on their way
+  ctx_cfg_t view;
+  lfsr_t    view_low_a;
+  lfsr_t    view_low_b;
 
   always_comb begin
-    jump_poly_a = ctx_cfg[write_1_q.ctx].poly_a;
-    jump_poly_b = ctx_cfg[write_1_q.ctx].poly_b;
-    jump_form   = ctx_cfg[write_1_q.ctx].cfg;
-    if (pending_same && (write_2_q.creg == CREG_POLY_A)) jump_poly_a = write_2_q.data[LFSR_W-1:0];
-    if (pending_same && (write_2_q.creg == CREG_POLY_B)) jump_poly_b = write_2_q.data[LFSR_W-1:0];
-    if (pending_same && (write_2_q.creg == CREG_CFG)) jump_form = write_2_q.data[CFG_W-1:0];
+    view       = ctx_cfg[bus_ctx];
+    view_low_a = low_a[bus_ctx];
+    view_low_b = low_b[bus_ctx];
+    for (int unsigned age = 2; age >= 1; age--) begin
+      cwrite_t pending;
+      pending = (age == 2) ? write_2_q : write_1_q;
+      if (pending.valid && (pending.ctx == bus_ctx)) begin
+        unique case (pending.creg)
+          CREG_POLY_A: begin
+            view.poly_a = pending.data[LFSR_W-1:0];
+            view_low_a  = pending.low;
+          end
+          CREG_POLY_B: begin
+            view.poly_b = pending.data[LFSR_W-1:0];
+            view_low_b  = pending.low;
+          end
+          CREG_MASK_AI: view.mask_ai = pending.data[LFSR_W-1:0];
+          CREG_MASK_BI: view.mask_bi = pending.data[LFSR_W-1:0];
+          CREG_MASK_AQ: view.mask_aq = pending.data[LFSR_W-1:0];
+          CREG_MASK_BQ: view.mask_bq = pending.data[LFSR_W-1:0];
+          CREG_OVSF: begin
+            view.code   = pending.data[OVSF_CODE_LSB+:OVSF_W];
+            view.log_sf = pending.data[OVSF_LOG_SF_LSB+:LOG_SF_W];
+          end
+          CREG_CFG: view.cfg = pending.data[CFG_W-1:0];
+          default: ;
+        endcase
+      end
+    end
   end
+
+  // ==========================================================================
+  // Jumps
+  // ==========================================================================
+  logic jump_start;
+
+  assign jump_start = bus.req && bus.we && known && (bus_reg == CREG_JUMP_N);
 
   mbp_cgen_jump u_jump (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .start_i   (jump_start),
-      .ctx_i     (write_1_q.ctx),
-      .chips_i   (write_1_q.data[OVSF_W-1:0]),
-      .poly_a_i  (jump_poly_a),
-      .poly_b_i  (jump_poly_b),
-      .fib_a_i   (jump_form[CFG_FIB_A]),
-      .fib_b_i   (jump_form[CFG_FIB_B]),
-      .jump_a_i  (jump_a_q[write_1_q.ctx]),
-      .jump_b_i  (jump_b_q[write_1_q.ctx]),
+      .ctx_i     (bus_ctx),
+      .chips_i   (bus.wdata[OVSF_W-1:0]),
+      .poly_a_i  (view.poly_a),
+      .poly_b_i  (view.poly_b),
+      .low_a_i   (view_low_a),
+      .low_b_i   (view_low_b),
+      .fib_a_i   (view.cfg[CFG_FIB_A]),
+      .fib_b_i   (view.cfg[CFG_FIB_B]),
+      .jump_a_i  (jump_a_q[bus_ctx]),
+      .jump_b_i  (jump_b_q[bus_ctx]),
+      .advance_i (code.advance),
+      .count_i   (code.count),
       .land_o    (land),
       .land_ctx_o(land_ctx),
-      .next_a_i  (next_a[land_ctx]),
-      .next_b_i  (next_b[land_ctx]),
+      .state_a_i (state_a[land_ctx]),
+      .state_b_i (state_b[land_ctx]),
       .state_a_o (land_a),
       .state_b_o (land_b),
       .chips_o   (land_chips)
@@ -208,31 +216,28 @@ module mbp_cgen
 
   // State and chip counter read as a step of this cycle starts from them,
   // other registers as written from the next cycle on
-  ctx_cfg_t            read_cfg;
-  logic     [XLEN-1:0] rdata_d;
-  logic     [XLEN-1:0] rdata_q;
-
-  assign read_cfg = written(written(ctx_cfg[bus_ctx], write_2_q, bus_ctx), write_1_q, bus_ctx);
+  logic [XLEN-1:0] rdata_d;
+  logic [XLEN-1:0] rdata_q;
 
   always_comb begin
     rdata_d = '0;
     unique case (bus_reg)
-      CREG_POLY_A:  rdata_d = XLEN'(read_cfg.poly_a);
-      CREG_POLY_B:  rdata_d = XLEN'(read_cfg.poly_b);
+      CREG_POLY_A:  rdata_d = XLEN'(view.poly_a);
+      CREG_POLY_B:  rdata_d = XLEN'(view.poly_b);
       CREG_STATE_A: rdata_d = XLEN'(state_a[bus_ctx]);
       CREG_STATE_B: rdata_d = XLEN'(state_b[bus_ctx]);
-      CREG_MASK_AI: rdata_d = XLEN'(read_cfg.mask_ai);
-      CREG_MASK_BI: rdata_d = XLEN'(read_cfg.mask_bi);
-      CREG_MASK_AQ: rdata_d = XLEN'(read_cfg.mask_aq);
-      CREG_MASK_BQ: rdata_d = XLEN'(read_cfg.mask_bq);
+      CREG_MASK_AI: rdata_d = XLEN'(view.mask_ai);
+      CREG_MASK_BI: rdata_d = XLEN'(view.mask_bi);
+      CREG_MASK_AQ: rdata_d = XLEN'(view.mask_aq);
+      CREG_MASK_BQ: rdata_d = XLEN'(view.mask_bq);
       CREG_OVSF: begin
-        rdata_d[OVSF_CODE_LSB+:OVSF_W]     = read_cfg.code;
-        rdata_d[OVSF_LOG_SF_LSB+:LOG_SF_W] = read_cfg.log_sf;
+        rdata_d[OVSF_CODE_LSB+:OVSF_W]     = view.code;
+        rdata_d[OVSF_LOG_SF_LSB+:LOG_SF_W] = view.log_sf;
         rdata_d[OVSF_COUNT_LSB+:OVSF_W]    = counter[bus_ctx];
       end
       CREG_JUMP_A:  rdata_d = XLEN'(jump_a_q[bus_ctx]);
       CREG_JUMP_B:  rdata_d = XLEN'(jump_b_q[bus_ctx]);
-      CREG_CFG:     rdata_d = XLEN'(read_cfg.cfg);
+      CREG_CFG:     rdata_d = XLEN'(view.cfg);
       default:      rdata_d = '0;
     endcase
   end

@@ -17,63 +17,54 @@ module mbp_cgen_ctx
     input logic                write_i,
     input creg_e               write_reg_i,
     input logic  [WRITE_W-1:0] write_data_i,
+    input lfsr_t               write_low_i,
 
-    // Jump landing in this cycle, from the advanced state
+    // Jump landing in this cycle, the step's advance included
     input logic  jump_i,
     input lfsr_t jump_state_a_i,
     input lfsr_t jump_state_b_i,
-    input ovsf_t jump_count_i,
+    input ovsf_t jump_chips_i,
 
     output code_t    [CHIPS_PER_STEP-1:0] chip_o,
     output ctx_cfg_t                      cfg_o,
+    output lfsr_t                         low_a_o,
+    output lfsr_t                         low_b_o,
     output lfsr_t                         state_a_o,
     output lfsr_t                         state_b_o,
-    output ovsf_t                         counter_o,
-    output lfsr_t                         next_a_o,
-    output lfsr_t                         next_b_o
+    output ovsf_t                         counter_o
 );
-
-  localparam int unsigned AHEAD = CHIPS_PER_STEP + 1;
 
   // ==========================================================================
   // Settings in effect
   // ==========================================================================
+
+  // The degree masks are decoded before the write lands, to keep the
+  // priority encode off the chip and advance paths
   ctx_cfg_t cfg_q;
+  lfsr_t    low_a_q;
+  lfsr_t    low_b_q;
   lfsr_t    state_a_q;
   lfsr_t    state_b_q;
   ovsf_t    counter_q;
 
-  lfsr_t    low_a;
-  lfsr_t    low_b;
-  lfsr_t    q_a;
-  lfsr_t    q_b;
   logic     hold_a;
   logic     hold_b;
 
-  assign low_a  = low_mask(cfg_q.poly_a);
-  assign low_b  = low_mask(cfg_q.poly_b);
-  assign q_a    = low_part(cfg_q.poly_a, low_a);
-  assign q_b    = low_part(cfg_q.poly_b, low_b);
-  assign hold_a = (cfg_q.poly_a == '0);
-  assign hold_b = (cfg_q.poly_b == '0);
+  assign hold_a = !low_a_q[0];
+  assign hold_b = !low_b_q[0];
 
   // ==========================================================================
   // States ahead of the current phase
   // ==========================================================================
-  lfsr_t [AHEAD-1:0] ahead_a;
-  lfsr_t [AHEAD-1:0] ahead_b;
+  ahead_t ahead_a;
+  ahead_t ahead_b;
+  ahead_t formed_a;
+  ahead_t formed_b;
 
-  assign ahead_a[0] = state_a_q;
-  assign ahead_b[0] = state_b_q;
-
-  for (genvar k = 1; k < AHEAD; k++) begin : g_ahead
-    assign ahead_a[k] = hold_a ? state_a_q : lfsr_step(
-        ahead_a[k-1], low_a, q_a, cfg_q.cfg[CFG_FIB_A]
-    );
-    assign ahead_b[k] = hold_b ? state_b_q : lfsr_step(
-        ahead_b[k-1], low_b, q_b, cfg_q.cfg[CFG_FIB_B]
-    );
-  end
+  assign formed_a = lfsr_ahead(state_a_q, cfg_q.poly_a, low_a_q, cfg_q.cfg[CFG_FIB_A]);
+  assign formed_b = lfsr_ahead(state_b_q, cfg_q.poly_b, low_b_q, cfg_q.cfg[CFG_FIB_B]);
+  assign ahead_a  = hold_a ? {AHEAD{state_a_q}} : formed_a;
+  assign ahead_b  = hold_b ? {AHEAD{state_b_q}} : formed_b;
 
   // ==========================================================================
   // Chips
@@ -86,10 +77,10 @@ module mbp_cgen_ctx
   lfsr_t mask_bq;
   ovsf_t code_rev;
 
-  assign mask_ai = cfg_q.mask_ai & low_a;
-  assign mask_bi = cfg_q.mask_bi & low_b;
-  assign mask_aq = cfg_q.mask_aq & low_a;
-  assign mask_bq = cfg_q.mask_bq & low_b;
+  assign mask_ai = cfg_q.mask_ai & low_a_q;
+  assign mask_bi = cfg_q.mask_bi & low_b_q;
+  assign mask_aq = cfg_q.mask_aq & low_a_q;
+  assign mask_bq = cfg_q.mask_bq & low_b_q;
 
   // parity(c AND rev(t)) equals parity(rev(c) AND t) over the log2 SF low bits
   always_comb begin
@@ -97,8 +88,9 @@ module mbp_cgen_ctx
     for (int log_sf = 0; log_sf < 2 ** LOG_SF_W; log_sf++) begin
       if (cfg_q.log_sf == LOG_SF_W'(log_sf)) begin
         for (int j = 0; j < OVSF_W; j++) begin
-          if ((log_sf - 1 - j >= 0) && (log_sf - 1 - j < OVSF_W))
+          if ((log_sf - 1 - j >= 0) && (log_sf - 1 - j < OVSF_W)) begin
             code_rev[j] = cfg_q.code[log_sf-1-j];
+          end
         end
       end
     end
@@ -125,18 +117,20 @@ module mbp_cgen_ctx
   // ==========================================================================
   // Next phase
   // ==========================================================================
+  lfsr_t next_a;
+  lfsr_t next_b;
   ovsf_t step_chips;
 
   always_comb begin
-    next_a_o   = state_a_q;
-    next_b_o   = state_b_q;
+    next_a     = state_a_q;
+    next_b     = state_b_q;
     step_chips = '0;
     if (advance_i) begin
       step_chips = OVSF_W'(count_i);
       for (int unsigned k = 1; k < AHEAD; k++) begin
         if (count_i == STEP_COUNT_W'(k)) begin
-          next_a_o = ahead_a[k];
-          next_b_o = ahead_b[k];
+          next_a = ahead_a[k];
+          next_b = ahead_b[k];
         end
       end
     end
@@ -145,17 +139,25 @@ module mbp_cgen_ctx
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       cfg_q     <= '0;
+      low_a_q   <= '0;
+      low_b_q   <= '0;
       state_a_q <= '0;
       state_b_q <= '0;
       counter_q <= '0;
     end else begin
-      state_a_q <= jump_i ? jump_state_a_i : next_a_o;
-      state_b_q <= jump_i ? jump_state_b_i : next_b_o;
-      counter_q <= counter_q + step_chips + (jump_i ? jump_count_i : '0);
+      state_a_q <= jump_i ? jump_state_a_i : next_a;
+      state_b_q <= jump_i ? jump_state_b_i : next_b;
+      counter_q <= counter_q + step_chips + (jump_i ? jump_chips_i : '0);
       if (write_i) begin
         unique case (write_reg_i)
-          CREG_POLY_A:  cfg_q.poly_a <= write_data_i[LFSR_W-1:0];
-          CREG_POLY_B:  cfg_q.poly_b <= write_data_i[LFSR_W-1:0];
+          CREG_POLY_A: begin
+            cfg_q.poly_a <= write_data_i[LFSR_W-1:0];
+            low_a_q      <= write_low_i;
+          end
+          CREG_POLY_B: begin
+            cfg_q.poly_b <= write_data_i[LFSR_W-1:0];
+            low_b_q      <= write_low_i;
+          end
           CREG_STATE_A: state_a_q <= write_data_i[LFSR_W-1:0];
           CREG_STATE_B: state_b_q <= write_data_i[LFSR_W-1:0];
           CREG_MASK_AI: cfg_q.mask_ai <= write_data_i[LFSR_W-1:0];
@@ -175,6 +177,8 @@ module mbp_cgen_ctx
   end
 
   assign cfg_o     = cfg_q;
+  assign low_a_o   = low_a_q;
+  assign low_b_o   = low_b_q;
   assign state_a_o = state_a_q;
   assign state_b_o = state_b_q;
   assign counter_o = counter_q;

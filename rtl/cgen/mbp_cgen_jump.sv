@@ -9,108 +9,171 @@ module mbp_cgen_jump
     input logic clk_i,
     input logic rst_ni,
 
-    // Jump written in the previous cycle, with the settings it uses
+    // Jump written in this cycle, with the settings written before it
     input logic              start_i,
     input logic  [CTX_W-1:0] ctx_i,
     input ovsf_t             chips_i,
     input lfsr_t             poly_a_i,
     input lfsr_t             poly_b_i,
+    input lfsr_t             low_a_i,
+    input lfsr_t             low_b_i,
     input logic              fib_a_i,
     input logic              fib_b_i,
     input lfsr_t             jump_a_i,
     input lfsr_t             jump_b_i,
 
-    // Landing, one cycle later, on the advanced state of the context
-    output logic              land_o,
-    output logic  [CTX_W-1:0] land_ctx_o,
-    input  lfsr_t             next_a_i,
-    input  lfsr_t             next_b_i,
-    output lfsr_t             state_a_o,
-    output lfsr_t             state_b_o,
-    output ovsf_t             chips_o
+    // Landing two cycles later, on the state and step of that cycle
+    input  logic                     advance_i,
+    input  logic  [STEP_COUNT_W-1:0] count_i,
+    output logic                     land_o,
+    output logic  [       CTX_W-1:0] land_ctx_o,
+    input  lfsr_t                    state_a_i,
+    input  lfsr_t                    state_b_i,
+    output lfsr_t                    state_a_o,
+    output lfsr_t                    state_b_o,
+    output ovsf_t                    chips_o
 );
 
-  // ==========================================================================
-  // Rows G(r) = x^r J mod p
-  // ==========================================================================
+  // Rows G(0) to G(d-1+4), so that a landing can fold in the step's advance
+  localparam int unsigned ROWS = LFSR_W + CHIPS_PER_STEP;
+
+  typedef lfsr_t [ROWS-1:0] row_set_t;
 
   // The rows are built with bit d-1 moved to the top bit, so that every
   // Galois step tests a fixed bit. The landing shifts back.
   typedef struct packed {
-    jump_rows_t         rows;
+    lfsr_t              jump_top;
+    lfsr_t              q_top;
+    lfsr_t              low;
+    logic [SHIFT_W-1:0] shift;
+    logic               fib;
+    logic               hold;
+  } jump_prep_t;
+
+  typedef struct packed {
+    row_set_t           rows;
+    lfsr_t              low;
     logic [SHIFT_W-1:0] shift;
     logic               fib;
     logic               hold;
   } jump_plan_t;
 
-  function automatic jump_plan_t plan(input lfsr_t poly, input logic fib, input lfsr_t jump);
-    jump_plan_t result;
-    lfsr_t      low;
-    lfsr_t      q_top;
-    jump_rows_t g;
-    low          = low_mask(poly);
-    result.shift = align_shift(low);
-    q_top        = low_part(poly, low) << result.shift;
-    g[0]         = (jump & low) << result.shift;
-    for (int unsigned r = 1; r < LFSR_W; r++) begin
-      g[r] = (g[r-1] << 1) ^ (q_top & {LFSR_W{g[r-1][LFSR_W-1]}});
-    end
-    for (int unsigned r = 0; r < LFSR_W; r++) begin
-      if (!low[r]) g[r] = '0;
-    end
+  // ==========================================================================
+  // Alignment, in the cycle of the write
+  // ==========================================================================
+  function automatic jump_prep_t prepare(input lfsr_t poly, input lfsr_t low, input logic fib,
+                                         input lfsr_t jump);
+    jump_prep_t result;
+    result.low      = low;
+    result.shift    = align_shift(low);
+    result.q_top    = low_part(poly, low) << result.shift;
+    result.jump_top = (jump & low) << result.shift;
+    result.fib      = fib;
+    result.hold     = !low[0];
+    return result;
+  endfunction
 
-    // A Fibonacci bit r is the parity of G(r) with the state, a Galois state
-    // sums the rows of its set bits, so it takes the transposed matrix
-    for (int unsigned r = 0; r < LFSR_W; r++) begin
-      for (int unsigned b = 0; b < LFSR_W; b++) begin
-        result.rows[r][b] = fib ? g[r][b] : g[b][r];
-      end
+  logic                   prep_valid_q;
+  logic       [CTX_W-1:0] prep_ctx_q;
+  ovsf_t                  prep_chips_q;
+  jump_prep_t             prep_a_q;
+  jump_prep_t             prep_b_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      prep_valid_q <= 1'b0;
+    end else begin
+      prep_valid_q <= start_i;
     end
-    result.fib  = fib;
-    result.hold = (poly == '0);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (start_i) begin
+      prep_ctx_q   <= ctx_i;
+      prep_chips_q <= chips_i;
+      prep_a_q     <= prepare(poly_a_i, low_a_i, fib_a_i, jump_a_i);
+      prep_b_q     <= prepare(poly_b_i, low_b_i, fib_b_i, jump_b_i);
+    end
+  end
+
+  // ==========================================================================
+  // Rows G(r) = x^r J mod p, in the next cycle
+  // ==========================================================================
+  function automatic jump_plan_t plan(input jump_prep_t prep);
+    jump_plan_t result;
+    result.rows[0] = prep.jump_top;
+    for (int unsigned r = 1; r < ROWS; r++) begin
+      result.rows[r] = (result.rows[r-1] << 1) ^ (prep.q_top & {LFSR_W{result.rows[r-1][LFSR_W-1]}});
+    end
+    result.low   = prep.low;
+    result.shift = prep.shift;
+    result.fib   = prep.fib;
+    result.hold  = prep.hold;
     return result;
   endfunction
 
   logic                   land_q;
-  logic       [CTX_W-1:0] ctx_q;
-  ovsf_t                  chips_q;
+  logic       [CTX_W-1:0] land_ctx_q;
+  ovsf_t                  land_chips_q;
   jump_plan_t             plan_a_q;
   jump_plan_t             plan_b_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       land_q <= 1'b0;
-      ctx_q  <= '0;
     end else begin
-      land_q <= start_i;
-      if (start_i) ctx_q <= ctx_i;
+      land_q <= prep_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (start_i) begin
-      chips_q  <= chips_i;
-      plan_a_q <= plan(poly_a_i, fib_a_i, jump_a_i);
-      plan_b_q <= plan(poly_b_i, fib_b_i, jump_b_i);
+    if (prep_valid_q) begin
+      land_ctx_q   <= prep_ctx_q;
+      land_chips_q <= prep_chips_q;
+      plan_a_q     <= plan(prep_a_q);
+      plan_b_q     <= plan(prep_b_q);
     end
   end
 
   // ==========================================================================
   // Landing
   // ==========================================================================
-  function automatic lfsr_t apply(input jump_plan_t p, input lfsr_t state);
-    lfsr_t in;
-    lfsr_t out;
-    if (p.hold) return state;
-    in = p.fib ? (state << p.shift) : state;
-    for (int unsigned r = 0; r < LFSR_W; r++) out[r] = ^(p.rows[r] & in);
-    return p.fib ? out : (out >> p.shift);
+
+  // Advancing by c chips and jumping commute, and both together take the
+  // rows G(i+c). A Fibonacci bit r is the parity of its row with the state,
+  // a Galois state sums the rows of its set bits, so it takes the
+  // transposed matrix. Rows and columns at and above d are cleared.
+  function automatic lfsr_t land(input jump_plan_t plan_in, input logic [STEP_COUNT_W-1:0] chips,
+                                 input lfsr_t state);
+    jump_rows_t picked;
+    jump_rows_t matrix;
+    lfsr_t      in;
+    lfsr_t      out;
+    for (int unsigned i = 0; i < LFSR_W; i++) begin
+      picked[i] = plan_in.rows[i];
+      for (int unsigned c = 1; c <= CHIPS_PER_STEP; c++) begin
+        if (chips == STEP_COUNT_W'(c)) picked[i] = plan_in.rows[i+c];
+      end
+      if (!plan_in.low[i]) picked[i] = '0;
+    end
+    for (int unsigned r = 0; r < LFSR_W; r++) begin
+      for (int unsigned b = 0; b < LFSR_W; b++) begin
+        matrix[r][b] = plan_in.fib ? picked[r][b] : picked[b][r];
+      end
+    end
+    in = plan_in.fib ? (state << plan_in.shift) : state;
+    for (int unsigned r = 0; r < LFSR_W; r++) out[r] = ^(matrix[r] & in);
+    out = plan_in.fib ? out : (out >> plan_in.shift);
+    return plan_in.hold ? state : out;
   endfunction
 
+  logic [STEP_COUNT_W-1:0] step_chips;
+
+  assign step_chips = advance_i ? count_i : '0;
   assign land_o     = land_q;
-  assign land_ctx_o = ctx_q;
-  assign state_a_o  = apply(plan_a_q, next_a_i);
-  assign state_b_o  = apply(plan_b_q, next_b_i);
-  assign chips_o    = chips_q;
+  assign land_ctx_o = land_ctx_q;
+  assign state_a_o  = land(plan_a_q, step_chips, state_a_i);
+  assign state_b_o  = land(plan_b_q, step_chips, state_b_i);
+  assign chips_o    = land_chips_q;
 
 endmodule

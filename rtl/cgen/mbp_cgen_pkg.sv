@@ -53,6 +53,7 @@ package mbp_cgen_pkg;
     logic [CTX_W-1:0] ctx;
     creg_e            creg;
     logic [XLEN-1:0]  data;
+    lfsr_t            low;
   } cwrite_t;
 
   // Settings of a context that shape its chips
@@ -90,19 +91,47 @@ package mbp_cgen_pkg;
     return ((poly << 1) | lfsr_t'(1)) & low;
   endfunction
 
-  // One advance. The caller holds the state when the polynomial is zero.
-  function automatic lfsr_t lfsr_step(input lfsr_t state, input lfsr_t low, input lfsr_t q,
-                                      input logic fib);
-    lfsr_t top;
-    lfsr_t kept;
-    logic  carry;
-    logic  feedback;
-    top      = top_bit(low);
-    kept     = state & low;
-    carry    = |(kept & top);
-    feedback = ^(kept & q);
-    if (fib) return (kept >> 1) | (top & {LFSR_W{feedback}});
-    return ((kept << 1) & low) ^ (q & {LFSR_W{carry}});
+  // States 0 to CHIPS_PER_STEP chips ahead. The carries (Galois) and new bits
+  // (Fibonacci) of all steps are formed from the top bits of the first
+  // state, so the last state is a few gates deeper than the first.
+  localparam int unsigned AHEAD = CHIPS_PER_STEP + 1;
+  typedef lfsr_t [AHEAD-1:0] ahead_t;
+
+  function automatic ahead_t lfsr_ahead(input lfsr_t state, input lfsr_t poly, input lfsr_t low,
+                                        input logic fib);
+    ahead_t                      result;
+    lfsr_t                       top;
+    lfsr_t                       kept;
+    lfsr_t                       q;
+    logic   [CHIPS_PER_STEP-1:0] state_top;
+    logic   [CHIPS_PER_STEP-1:0] q_top;
+    logic   [CHIPS_PER_STEP-1:0] carry;
+    top  = top_bit(low);
+    kept = state & low;
+    q    = low_part(poly, low);
+    for (int unsigned i = 0; i < CHIPS_PER_STEP; i++) begin
+      state_top[i] = |(kept & (top >> i));
+      q_top[i]     = |(q & (top >> i));
+    end
+
+    // Galois carry k is bit d-1 of state k, Fibonacci new bit k enters at d-1
+    for (int unsigned k = 0; k < CHIPS_PER_STEP; k++) begin
+      carry[k] = fib ? ^((kept >> k) & q) : state_top[k];
+      for (int unsigned j = 0; j < k; j++) carry[k] ^= q_top[k-1-j] && carry[j];
+    end
+
+    result[0] = state;
+    for (int unsigned k = 1; k < AHEAD; k++) begin
+      if (fib) begin
+        result[k] = kept >> k;
+        for (int unsigned j = 0; j < k; j++) result[k] |= (top >> (k - 1 - j)) & {LFSR_W{carry[j]}};
+      end else begin
+        result[k] = (kept << k) & low;
+        for (int unsigned j = 0; j < k; j++)
+        result[k] ^= ((q << (k - 1 - j)) & low) & {LFSR_W{carry[j]}};
+      end
+    end
+    return result;
   endfunction
 
   // Degree from the low mask, and the left shift that puts bit d-1 at the top
