@@ -1864,14 +1864,17 @@ advance one state per chip as follows:
 The branch chips of one element are computed from the states before that
 element's advance. The I chip is +1 when parity(A AND MASK_AI) XOR
 parity(B AND MASK_BI) is 0, and -1 otherwise, and the Q chip uses MASK_AQ
-and MASK_BQ. With Gold disabled (``CGEN_CFG`` bit 0 = 0) both branch chips
-are +1 and the LFSRs still advance.
+and MASK_BQ. The masks also see state bits d-1:0 only, so a state bit at or
+above d that a write has set never reaches a chip, and an LFSR with P = 0
+adds nothing to either branch. With Gold disabled (``CGEN_CFG`` bit 0 = 0)
+both branch chips are +1 and the LFSRs still advance.
 
 The OVSF chip of code number c at chip counter t is +1 when the parity of
 (c AND rev(t mod SF)) is 0, where rev reverses the log2 SF low bits and SF
 is the spreading factor, and -1 otherwise. The chip counter advances by one
 per chip modulo 512. With OVSF disabled the OVSF chip is +1 and the counter
-still advances.
+still advances. The rule holds for every value of the log2 SF field, with
+SF = 2^value, so a value of 0 gives a constant +1 chip.
 
 Jumps
 -----
@@ -1885,9 +1888,10 @@ previous one):
   s J mod p(x);
 * a Fibonacci state w becomes w' with w'[r] = parity(G(r) AND w).
 
-When J = x^N mod p(x) both land exactly N chips ahead. The OVSF chip counter
-advances by N modulo 512. A jump uses the polynomial and jump register values
-written in the cycles before its own write.
+When J = x^N mod p(x) both land exactly N chips ahead. An LFSR with P = 0
+keeps its state through a jump. The OVSF chip counter advances by N modulo
+512. A jump uses the polynomial, form and jump register values written in
+the cycles before its own write.
 
 Consumption and write timing
 ----------------------------
