@@ -3,11 +3,11 @@
 // ============================================================================
 rtl/pkg/mbp_pkg.sv
 rtl/ctl/mbp_ctl_pkg.sv
+rtl/cgen/mbp_cgen_pkg.sv
 rtl/dma/mbp_dma_pkg.sv
 rtl/evt/mbp_evt_pkg.sv
 rtl/vseq/mbp_vseq_pkg.sv
 rtl/xbar/mbp_xbar_pkg.sv
-rtl/cgen/mbp_cgen_pkg.sv
 rtl/if/mbp_bank_if.sv
 rtl/if/mbp_code_if.sv
 rtl/if/mbp_evt_if.sv
@@ -32,9 +32,6 @@ rtl/vseq/mbp_vseq.sv
 rtl/vlsu/mbp_vlsu.sv
 rtl/calu/mbp_alu_cluster.sv
 rtl/calu/mbp_calu.sv
-rtl/cgen/mbp_cgen.sv
-rtl/cgen/mbp_cgen_ctx.sv
-rtl/cgen/mbp_cgen_jump.sv
 rtl/mem/mbp_mem.sv
 rtl/mem/mbp_mem_agen.sv
 rtl/mem/mbp_mem_bank.sv
@@ -53,6 +50,9 @@ rtl/dma/mbp_dma_wr.sv
 rtl/evt/mbp_evt.sv
 rtl/evt/mbp_evt_irq.sv
 rtl/evt/mbp_evt_trig.sv
+rtl/cgen/mbp_cgen.sv
+rtl/cgen/mbp_cgen_ctx.sv
+rtl/cgen/mbp_cgen_jump.sv
 rtl/top/mbp_glb.sv
 rtl/top/mbp_regdec.sv
 rtl/top/mbp_top.sv

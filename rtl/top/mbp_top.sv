@@ -113,12 +113,12 @@ module mbp_top
   // Pages of units that are not built read as zero
   always_comb begin
     page_present            = '0;
+    page_present[PAGE_CGEN] = HAS_CGEN;
     page_present[PAGE_GLB]  = 1'b1;
     page_present[PAGE_EVT]  = 1'b1;
     page_present[PAGE_XBAR] = 1'b1;
     page_present[PAGE_DMA]  = 1'b1;
     page_present[PAGE_VALU] = 1'b1;
-    page_present[PAGE_CGEN] = HAS_CGEN;
     page_present[PAGE_MBX]  = 1'b1;
   end
 
@@ -198,7 +198,8 @@ module mbp_top
   logic [     3:0] host_tcm_wstrb;
   logic [XLEN-1:0] host_tcm_rdata;
 
-  // The MAC cluster is not built yet, so its instructions trap
+  // The MAC cluster and the code generator are not built yet, so their
+  // instructions trap
   assign mac_vq.full    = 1'b0;
   assign mac_vq.faulted = 1'b0;
   assign mac_vq.started = 1'b0;
