@@ -69,16 +69,22 @@ module mbp_cgen
     end
   end
 
-  // A polynomial write carries its degree mask
+  // A polynomial write carries its degree mask and alignment shift
+  lfsr_t bus_low;
+
+  assign bus_low = low_mask(bus.wdata[LFSR_W-1:0]);
+
   always_ff @(posedge clk_i) begin
-    write_1_q.ctx  <= bus_ctx;
-    write_1_q.creg <= bus_reg;
-    write_1_q.data <= bus.wdata;
-    write_1_q.low  <= low_mask(bus.wdata[LFSR_W-1:0]);
-    write_2_q.ctx  <= write_1_q.ctx;
-    write_2_q.creg <= write_1_q.creg;
-    write_2_q.data <= write_1_q.data;
-    write_2_q.low  <= write_1_q.low;
+    write_1_q.ctx   <= bus_ctx;
+    write_1_q.creg  <= bus_reg;
+    write_1_q.data  <= bus.wdata;
+    write_1_q.low   <= bus_low;
+    write_1_q.shift <= align_shift(bus_low);
+    write_2_q.ctx   <= write_1_q.ctx;
+    write_2_q.creg  <= write_1_q.creg;
+    write_2_q.data  <= write_1_q.data;
+    write_2_q.low   <= write_1_q.low;
+    write_2_q.shift <= write_1_q.shift;
   end
 
   // Jump polynomials are only read by jumps, so they are kept as written
@@ -101,6 +107,8 @@ module mbp_cgen
   ctx_cfg_t [NUM_CTX-1:0] ctx_cfg;
   lfsr_t    [NUM_CTX-1:0] low_a;
   lfsr_t    [NUM_CTX-1:0] low_b;
+  shift_t   [NUM_CTX-1:0] shift_a;
+  shift_t   [NUM_CTX-1:0] shift_b;
   lfsr_t    [NUM_CTX-1:0] state_a;
   lfsr_t    [NUM_CTX-1:0] state_b;
   ovsf_t    [NUM_CTX-1:0] counter;
@@ -121,6 +129,7 @@ module mbp_cgen
         .write_reg_i   (write_2_q.creg),
         .write_data_i  (write_2_q.data[WRITE_W-1:0]),
         .write_low_i   (write_2_q.low),
+        .write_shift_i (write_2_q.shift),
         .jump_i        (land && (land_ctx == CTX_W'(c))),
         .jump_state_a_i(land_a),
         .jump_state_b_i(land_b),
@@ -129,6 +138,8 @@ module mbp_cgen
         .cfg_o         (ctx_cfg[c]),
         .low_a_o       (low_a[c]),
         .low_b_o       (low_b[c]),
+        .shift_a_o     (shift_a[c]),
+        .shift_b_o     (shift_b[c]),
         .state_a_o     (state_a[c]),
         .state_b_o     (state_b[c]),
         .counter_o     (counter[c])
@@ -145,23 +156,29 @@ module mbp_cgen
   ctx_cfg_t view;
   lfsr_t    view_low_a;
   lfsr_t    view_low_b;
+  shift_t   view_shift_a;
+  shift_t   view_shift_b;
 
   always_comb begin
-    view       = ctx_cfg[bus_ctx];
-    view_low_a = low_a[bus_ctx];
-    view_low_b = low_b[bus_ctx];
+    view         = ctx_cfg[bus_ctx];
+    view_low_a   = low_a[bus_ctx];
+    view_low_b   = low_b[bus_ctx];
+    view_shift_a = shift_a[bus_ctx];
+    view_shift_b = shift_b[bus_ctx];
     for (int unsigned age = 2; age >= 1; age--) begin
       cwrite_t pending;
       pending = (age == 2) ? write_2_q : write_1_q;
       if (pending.valid && (pending.ctx == bus_ctx)) begin
         unique case (pending.creg)
           CREG_POLY_A: begin
-            view.poly_a = pending.data[LFSR_W-1:0];
-            view_low_a  = pending.low;
+            view.poly_a  = pending.data[LFSR_W-1:0];
+            view_low_a   = pending.low;
+            view_shift_a = pending.shift;
           end
           CREG_POLY_B: begin
-            view.poly_b = pending.data[LFSR_W-1:0];
-            view_low_b  = pending.low;
+            view.poly_b  = pending.data[LFSR_W-1:0];
+            view_low_b   = pending.low;
+            view_shift_b = pending.shift;
           end
           CREG_MASK_AI: view.mask_ai = pending.data[LFSR_W-1:0];
           CREG_MASK_BI: view.mask_bi = pending.data[LFSR_W-1:0];
@@ -195,6 +212,8 @@ module mbp_cgen
       .poly_b_i  (view.poly_b),
       .low_a_i   (view_low_a),
       .low_b_i   (view_low_b),
+      .shift_a_i (view_shift_a),
+      .shift_b_i (view_shift_b),
       .fib_a_i   (view.cfg[CFG_FIB_A]),
       .fib_b_i   (view.cfg[CFG_FIB_B]),
       .jump_a_i  (jump_a_q[bus_ctx]),

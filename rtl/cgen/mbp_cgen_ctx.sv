@@ -14,10 +14,11 @@ module mbp_cgen_ctx
     input logic [STEP_COUNT_W-1:0] count_i,
 
     // Register write in its apply cycle
-    input logic                write_i,
-    input creg_e               write_reg_i,
-    input logic  [WRITE_W-1:0] write_data_i,
-    input lfsr_t               write_low_i,
+    input logic                 write_i,
+    input creg_e                write_reg_i,
+    input logic   [WRITE_W-1:0] write_data_i,
+    input lfsr_t                write_low_i,
+    input shift_t               write_shift_i,
 
     // Jump landing in this cycle, the step's advance included
     input logic  jump_i,
@@ -29,6 +30,8 @@ module mbp_cgen_ctx
     output ctx_cfg_t                      cfg_o,
     output lfsr_t                         low_a_o,
     output lfsr_t                         low_b_o,
+    output shift_t                        shift_a_o,
+    output shift_t                        shift_b_o,
     output lfsr_t                         state_a_o,
     output lfsr_t                         state_b_o,
     output ovsf_t                         counter_o
@@ -43,6 +46,8 @@ module mbp_cgen_ctx
   ctx_cfg_t cfg_q;
   lfsr_t    low_a_q;
   lfsr_t    low_b_q;
+  shift_t   shift_a_q;
+  shift_t   shift_b_q;
   lfsr_t    state_a_q;
   lfsr_t    state_b_q;
   ovsf_t    counter_q;
@@ -141,6 +146,8 @@ module mbp_cgen_ctx
       cfg_q     <= '0;
       low_a_q   <= '0;
       low_b_q   <= '0;
+      shift_a_q <= shift_t'(LFSR_W);
+      shift_b_q <= shift_t'(LFSR_W);
       state_a_q <= '0;
       state_b_q <= '0;
       counter_q <= '0;
@@ -153,10 +160,12 @@ module mbp_cgen_ctx
           CREG_POLY_A: begin
             cfg_q.poly_a <= write_data_i[LFSR_W-1:0];
             low_a_q      <= write_low_i;
+            shift_a_q    <= write_shift_i;
           end
           CREG_POLY_B: begin
             cfg_q.poly_b <= write_data_i[LFSR_W-1:0];
             low_b_q      <= write_low_i;
+            shift_b_q    <= write_shift_i;
           end
           CREG_STATE_A: state_a_q <= write_data_i[LFSR_W-1:0];
           CREG_STATE_B: state_b_q <= write_data_i[LFSR_W-1:0];
@@ -179,6 +188,8 @@ module mbp_cgen_ctx
   assign cfg_o     = cfg_q;
   assign low_a_o   = low_a_q;
   assign low_b_o   = low_b_q;
+  assign shift_a_o = shift_a_q;
+  assign shift_b_o = shift_b_q;
   assign state_a_o = state_a_q;
   assign state_b_o = state_b_q;
   assign counter_o = counter_q;

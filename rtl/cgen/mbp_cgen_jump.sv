@@ -10,17 +10,19 @@ module mbp_cgen_jump
     input logic rst_ni,
 
     // Jump written in this cycle, with the settings written before it
-    input logic              start_i,
-    input logic  [CTX_W-1:0] ctx_i,
-    input ovsf_t             chips_i,
-    input lfsr_t             poly_a_i,
-    input lfsr_t             poly_b_i,
-    input lfsr_t             low_a_i,
-    input lfsr_t             low_b_i,
-    input logic              fib_a_i,
-    input logic              fib_b_i,
-    input lfsr_t             jump_a_i,
-    input lfsr_t             jump_b_i,
+    input logic               start_i,
+    input logic   [CTX_W-1:0] ctx_i,
+    input ovsf_t              chips_i,
+    input lfsr_t              poly_a_i,
+    input lfsr_t              poly_b_i,
+    input lfsr_t              low_a_i,
+    input lfsr_t              low_b_i,
+    input shift_t             shift_a_i,
+    input shift_t             shift_b_i,
+    input logic               fib_a_i,
+    input logic               fib_b_i,
+    input lfsr_t              jump_a_i,
+    input lfsr_t              jump_b_i,
 
     // Landing two cycles later, on the state and step of that cycle
     input  logic                     advance_i,
@@ -36,36 +38,37 @@ module mbp_cgen_jump
 
   // Rows G(0) to G(d-1+4), so that a landing can fold in the step's advance
   localparam int unsigned ROWS = LFSR_W + CHIPS_PER_STEP;
+  localparam int WIDTH = LFSR_W;
 
   typedef lfsr_t [ROWS-1:0] row_set_t;
 
   // The rows are built with bit d-1 moved to the top bit, so that every
   // Galois step tests a fixed bit. The landing shifts back.
   typedef struct packed {
-    lfsr_t              jump_top;
-    lfsr_t              q_top;
-    lfsr_t              low;
-    logic [SHIFT_W-1:0] shift;
-    logic               fib;
-    logic               hold;
+    lfsr_t  jump_top;
+    lfsr_t  q_top;
+    lfsr_t  low;
+    shift_t shift;
+    logic   fib;
+    logic   hold;
   } jump_prep_t;
 
   typedef struct packed {
-    row_set_t           rows;
-    lfsr_t              low;
-    logic [SHIFT_W-1:0] shift;
-    logic               fib;
-    logic               hold;
+    row_set_t rows;
+    lfsr_t    low;
+    shift_t   shift;
+    logic     fib;
+    logic     hold;
   } jump_plan_t;
 
   // ==========================================================================
   // Alignment, in the cycle of the write
   // ==========================================================================
-  function automatic jump_prep_t prepare(input lfsr_t poly, input lfsr_t low, input logic fib,
-                                         input lfsr_t jump);
+  function automatic jump_prep_t prepare(input lfsr_t poly, input lfsr_t low, input shift_t shift,
+                                         input logic fib, input lfsr_t jump);
     jump_prep_t result;
     result.low      = low;
-    result.shift    = align_shift(low);
+    result.shift    = shift;
     result.q_top    = low_part(poly, low) << result.shift;
     result.jump_top = (jump & low) << result.shift;
     result.fib      = fib;
@@ -91,19 +94,37 @@ module mbp_cgen_jump
     if (start_i) begin
       prep_ctx_q   <= ctx_i;
       prep_chips_q <= chips_i;
-      prep_a_q     <= prepare(poly_a_i, low_a_i, fib_a_i, jump_a_i);
-      prep_b_q     <= prepare(poly_b_i, low_b_i, fib_b_i, jump_b_i);
+      prep_a_q     <= prepare(poly_a_i, low_a_i, shift_a_i, fib_a_i, jump_a_i);
+      prep_b_q     <= prepare(poly_b_i, low_b_i, shift_b_i, fib_b_i, jump_b_i);
     end
   end
 
   // ==========================================================================
   // Rows G(r) = x^r J mod p, in the next cycle
   // ==========================================================================
+  // Row r+1 is row r shifted, plus q when the top bit of row r was set. The
+  // top bits are formed first as a narrow chain, and every row bit is then
+  // a sum of them, so the wide rows stay off the serial path.
   function automatic jump_plan_t plan(input jump_prep_t prep);
-    jump_plan_t result;
-    result.rows[0] = prep.jump_top;
-    for (int unsigned r = 1; r < ROWS; r++) begin
-      result.rows[r] = (result.rows[r-1] << 1) ^ (prep.q_top & {LFSR_W{result.rows[r-1][LFSR_W-1]}});
+    jump_plan_t            result;
+    logic       [ROWS-2:0] tops;
+    for (int r = 0; r < ROWS - 1; r++) begin
+      tops[r] = (WIDTH - 1 - r >= 0) ? prep.jump_top[WIDTH-1-r] : 1'b0;
+      for (int i = 0; i < r; i++) begin
+        if (WIDTH - r + i >= 0 && WIDTH - r + i < WIDTH) begin
+          tops[r] ^= tops[i] && prep.q_top[WIDTH-r+i];
+        end
+      end
+    end
+    for (int r = 0; r < ROWS; r++) begin
+      for (int b = 0; b < WIDTH; b++) begin
+        result.rows[r][b] = (b - r >= 0) ? prep.jump_top[b-r] : 1'b0;
+        for (int i = 0; i < r; i++) begin
+          if (b - r + 1 + i >= 0 && b - r + 1 + i < WIDTH) begin
+            result.rows[r][b] ^= tops[i] && prep.q_top[b-r+1+i];
+          end
+        end
+      end
     end
     result.low   = prep.low;
     result.shift = prep.shift;

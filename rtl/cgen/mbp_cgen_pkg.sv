@@ -28,6 +28,7 @@ package mbp_cgen_pkg;
 
   typedef logic [LFSR_W-1:0] lfsr_t;
   typedef logic [OVSF_W-1:0] ovsf_t;
+  typedef logic [SHIFT_W-1:0] shift_t;
   typedef lfsr_t [LFSR_W-1:0] jump_rows_t;
 
   // Context registers, one code per writable register
@@ -54,6 +55,7 @@ package mbp_cgen_pkg;
     creg_e            creg;
     logic [XLEN-1:0]  data;
     lfsr_t            low;
+    shift_t           shift;
   } cwrite_t;
 
   // Settings of a context that shape its chips
@@ -135,8 +137,8 @@ package mbp_cgen_pkg;
   endfunction
 
   // Degree from the low mask, and the left shift that puts bit d-1 at the top
-  function automatic logic [SHIFT_W-1:0] align_shift(input lfsr_t low);
-    logic [SHIFT_W-1:0] degree;
+  function automatic shift_t align_shift(input lfsr_t low);
+    shift_t degree;
     degree = '0;
     for (int j = 0; j < LFSR_W; j++) degree += SHIFT_W'(low[j]);
     return SHIFT_W'(LFSR_W) - degree;
