@@ -25,4 +25,9 @@ dv/bind/mbp_dma_chk.sv
 dv/bind/mbp_dma_bind.sv
 dv/bind/mbp_evt_chk.sv
 dv/bind/mbp_evt_bind.sv
+dv/bind/mbp_cgen_chk.sv
+dv/bind/mbp_cgen_ctx_chk.sv
+dv/bind/mbp_cgen_bind.sv
+dv/bind/mbp_code_chk.sv
+dv/bind/mbp_code_bind.sv
 -f dv/tb/mbp_tb.f
