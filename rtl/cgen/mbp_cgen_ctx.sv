@@ -61,31 +61,39 @@ module mbp_cgen_ctx
   // ==========================================================================
   // States ahead of the current phase
   // ==========================================================================
-  ahead_t ahead_a;
-  ahead_t ahead_b;
-  ahead_t formed_a;
-  ahead_t formed_b;
+  carries_t carry_a;
+  carries_t carry_b;
+  ahead_t   ahead_a;
+  ahead_t   ahead_b;
 
-  assign formed_a = lfsr_ahead(state_a_q, cfg_q.poly_a, low_a_q, cfg_q.cfg[CFG_FIB_A]);
-  assign formed_b = lfsr_ahead(state_b_q, cfg_q.poly_b, low_b_q, cfg_q.cfg[CFG_FIB_B]);
-  assign ahead_a  = hold_a ? {AHEAD{state_a_q}} : formed_a;
-  assign ahead_b  = hold_b ? {AHEAD{state_b_q}} : formed_b;
+  assign carry_a = lfsr_carries(state_a_q, cfg_q.poly_a, low_a_q, cfg_q.cfg[CFG_FIB_A]);
+  assign carry_b = lfsr_carries(state_b_q, cfg_q.poly_b, low_b_q, cfg_q.cfg[CFG_FIB_B]);
+  assign ahead_a = lfsr_ahead(state_a_q, cfg_q.poly_a, low_a_q, cfg_q.cfg[CFG_FIB_A], carry_a);
+  assign ahead_b = lfsr_ahead(state_b_q, cfg_q.poly_b, low_b_q, cfg_q.cfg[CFG_FIB_B], carry_b);
 
   // ==========================================================================
   // Chips
   // ==========================================================================
 
   // Only state bits below the degree take part, also in the chips
-  lfsr_t mask_ai;
-  lfsr_t mask_bi;
-  lfsr_t mask_aq;
-  lfsr_t mask_bq;
-  ovsf_t code_rev;
+  chip_parity_t parity_ai;
+  chip_parity_t parity_bi;
+  chip_parity_t parity_aq;
+  chip_parity_t parity_bq;
+  ovsf_t        code_rev;
 
-  assign mask_ai = cfg_q.mask_ai & low_a_q;
-  assign mask_bi = cfg_q.mask_bi & low_b_q;
-  assign mask_aq = cfg_q.mask_aq & low_a_q;
-  assign mask_bq = cfg_q.mask_bq & low_b_q;
+  assign parity_ai = masked_parity(
+      state_a_q, cfg_q.poly_a, low_a_q, cfg_q.cfg[CFG_FIB_A], carry_a, cfg_q.mask_ai & low_a_q
+  );
+  assign parity_bi = masked_parity(
+      state_b_q, cfg_q.poly_b, low_b_q, cfg_q.cfg[CFG_FIB_B], carry_b, cfg_q.mask_bi & low_b_q
+  );
+  assign parity_aq = masked_parity(
+      state_a_q, cfg_q.poly_a, low_a_q, cfg_q.cfg[CFG_FIB_A], carry_a, cfg_q.mask_aq & low_a_q
+  );
+  assign parity_bq = masked_parity(
+      state_b_q, cfg_q.poly_b, low_b_q, cfg_q.cfg[CFG_FIB_B], carry_b, cfg_q.mask_bq & low_b_q
+  );
 
   // parity(c AND rev(t)) equals parity(rev(c) AND t) over the log2 SF low bits
   always_comb begin
@@ -108,8 +116,8 @@ module mbp_cgen_ctx
       logic  neg_ovsf;
       ovsf_t phase;
       phase = counter_q + OVSF_W'(k);
-      neg_i = cfg_q.cfg[CFG_GOLD] && ((^(ahead_a[k] & mask_ai)) ^ (^(ahead_b[k] & mask_bi)));
-      neg_q = cfg_q.cfg[CFG_GOLD] && ((^(ahead_a[k] & mask_aq)) ^ (^(ahead_b[k] & mask_bq)));
+      neg_i = cfg_q.cfg[CFG_GOLD] && (parity_ai[k] ^ parity_bi[k]);
+      neg_q = cfg_q.cfg[CFG_GOLD] && (parity_aq[k] ^ parity_bq[k]);
       neg_ovsf = cfg_q.cfg[CFG_OVSF] && (^(code_rev & phase));
 
       // (+1,+1) is rotation 0, (-1,+1) 1, (-1,-1) 2 and (+1,-1) 3
@@ -134,8 +142,8 @@ module mbp_cgen_ctx
       step_chips = OVSF_W'(count_i);
       for (int unsigned k = 1; k < AHEAD; k++) begin
         if (count_i == STEP_COUNT_W'(k)) begin
-          next_a = ahead_a[k];
-          next_b = ahead_b[k];
+          if (!hold_a) next_a = ahead_a[k];
+          if (!hold_b) next_b = ahead_b[k];
         end
       end
     end

@@ -54,11 +54,8 @@ module mbp_cgen_jump
   } jump_prep_t;
 
   typedef struct packed {
-    row_set_t rows;
-    lfsr_t    low;
-    shift_t   shift;
-    logic     fib;
-    logic     hold;
+    logic [ROWS-2:0] tops;
+    jump_prep_t      prep;
   } jump_plan_t;
 
   // ==========================================================================
@@ -100,36 +97,23 @@ module mbp_cgen_jump
   end
 
   // ==========================================================================
-  // Rows G(r) = x^r J mod p, in the next cycle
+  // Top bits of the rows G(r) = x^r J mod p, in the next cycle
   // ==========================================================================
-  // Row r+1 is row r shifted, plus q when the top bit of row r was set. The
-  // top bits are formed first as a narrow chain, and every row bit is then
-  // a sum of them, so the wide rows stay off the serial path.
+
+  // Row r+1 is row r shifted, plus q when the top bit of row r was set. Only
+  // the top bits are formed here, as a narrow chain. The rows are sums of
+  // them and are formed in the landing cycle.
   function automatic jump_plan_t plan(input jump_prep_t prep);
-    jump_plan_t            result;
-    logic       [ROWS-2:0] tops;
+    jump_plan_t result;
     for (int r = 0; r < ROWS - 1; r++) begin
-      tops[r] = (WIDTH - 1 - r >= 0) ? prep.jump_top[WIDTH-1-r] : 1'b0;
+      result.tops[r] = (WIDTH - 1 - r >= 0) ? prep.jump_top[WIDTH-1-r] : 1'b0;
       for (int i = 0; i < r; i++) begin
         if (WIDTH - r + i >= 0 && WIDTH - r + i < WIDTH) begin
-          tops[r] ^= tops[i] && prep.q_top[WIDTH-r+i];
+          result.tops[r] ^= result.tops[i] && prep.q_top[WIDTH-r+i];
         end
       end
     end
-    for (int r = 0; r < ROWS; r++) begin
-      for (int b = 0; b < WIDTH; b++) begin
-        result.rows[r][b] = (b - r >= 0) ? prep.jump_top[b-r] : 1'b0;
-        for (int i = 0; i < r; i++) begin
-          if (b - r + 1 + i >= 0 && b - r + 1 + i < WIDTH) begin
-            result.rows[r][b] ^= tops[i] && prep.q_top[b-r+1+i];
-          end
-        end
-      end
-    end
-    result.low   = prep.low;
-    result.shift = prep.shift;
-    result.fib   = prep.fib;
-    result.hold  = prep.hold;
+    result.prep = prep;
     return result;
   endfunction
 
@@ -164,28 +148,45 @@ module mbp_cgen_jump
   // rows G(i+c). A Fibonacci bit r is the parity of its row with the state,
   // a Galois state sums the rows of its set bits, so it takes the
   // transposed matrix. Rows and columns at and above d are cleared.
+  function automatic row_set_t rows_of(input jump_plan_t plan_in);
+    row_set_t rows;
+    for (int r = 0; r < ROWS; r++) begin
+      for (int b = 0; b < WIDTH; b++) begin
+        rows[r][b] = (b - r >= 0) ? plan_in.prep.jump_top[b-r] : 1'b0;
+        for (int i = 0; i < r; i++) begin
+          if (b - r + 1 + i >= 0 && b - r + 1 + i < WIDTH) begin
+            rows[r][b] ^= plan_in.tops[i] && plan_in.prep.q_top[b-r+1+i];
+          end
+        end
+      end
+    end
+    return rows;
+  endfunction
+
   function automatic lfsr_t land(input jump_plan_t plan_in, input logic [STEP_COUNT_W-1:0] chips,
                                  input lfsr_t state);
+    row_set_t   rows;
     jump_rows_t picked;
     jump_rows_t matrix;
     lfsr_t      in;
     lfsr_t      out;
+    rows = rows_of(plan_in);
     for (int unsigned i = 0; i < LFSR_W; i++) begin
-      picked[i] = plan_in.rows[i];
+      picked[i] = rows[i];
       for (int unsigned c = 1; c <= CHIPS_PER_STEP; c++) begin
-        if (chips == STEP_COUNT_W'(c)) picked[i] = plan_in.rows[i+c];
+        if (chips == STEP_COUNT_W'(c)) picked[i] = rows[i+c];
       end
-      if (!plan_in.low[i]) picked[i] = '0;
+      if (!plan_in.prep.low[i]) picked[i] = '0;
     end
     for (int unsigned r = 0; r < LFSR_W; r++) begin
       for (int unsigned b = 0; b < LFSR_W; b++) begin
-        matrix[r][b] = plan_in.fib ? picked[r][b] : picked[b][r];
+        matrix[r][b] = plan_in.prep.fib ? picked[r][b] : picked[b][r];
       end
     end
-    in = plan_in.fib ? (state << plan_in.shift) : state;
+    in = plan_in.prep.fib ? (state << plan_in.prep.shift) : state;
     for (int unsigned r = 0; r < LFSR_W; r++) out[r] = ^(matrix[r] & in);
-    out = plan_in.fib ? out : (out >> plan_in.shift);
-    return plan_in.hold ? state : out;
+    out = plan_in.prep.fib ? out : (out >> plan_in.prep.shift);
+    return plan_in.prep.hold ? state : out;
   endfunction
 
   logic [STEP_COUNT_W-1:0] step_chips;

@@ -93,21 +93,20 @@ package mbp_cgen_pkg;
     return ((poly << 1) | lfsr_t'(1)) & low;
   endfunction
 
-  // States 0 to CHIPS_PER_STEP chips ahead. The carries (Galois) and new bits
-  // (Fibonacci) of all steps are formed from the top bits of the first
-  // state, so the last state is a few gates deeper than the first.
+  // The carries (Galois) and new bits (Fibonacci) of the next four steps,
+  // formed from the top bits of the current state in parallel
   localparam int unsigned AHEAD = CHIPS_PER_STEP + 1;
   typedef lfsr_t [AHEAD-1:0] ahead_t;
+  typedef logic [CHIPS_PER_STEP-1:0] carries_t;
 
-  function automatic ahead_t lfsr_ahead(input lfsr_t state, input lfsr_t poly, input lfsr_t low,
-                                        input logic fib);
-    ahead_t                      result;
-    lfsr_t                       top;
-    lfsr_t                       kept;
-    lfsr_t                       q;
-    logic   [CHIPS_PER_STEP-1:0] state_top;
-    logic   [CHIPS_PER_STEP-1:0] q_top;
-    logic   [CHIPS_PER_STEP-1:0] carry;
+  function automatic carries_t lfsr_carries(input lfsr_t state, input lfsr_t poly, input lfsr_t low,
+                                            input logic fib);
+    carries_t carry;
+    carries_t state_top;
+    carries_t q_top;
+    lfsr_t    top;
+    lfsr_t    kept;
+    lfsr_t    q;
     top  = top_bit(low);
     kept = state & low;
     q    = low_part(poly, low);
@@ -115,13 +114,23 @@ package mbp_cgen_pkg;
       state_top[i] = |(kept & (top >> i));
       q_top[i]     = |(q & (top >> i));
     end
-
-    // Galois carry k is bit d-1 of state k, Fibonacci new bit k enters at d-1
     for (int unsigned k = 0; k < CHIPS_PER_STEP; k++) begin
       carry[k] = fib ? ^((kept >> k) & q) : state_top[k];
       for (int unsigned j = 0; j < k; j++) carry[k] ^= q_top[k-1-j] && carry[j];
     end
+    return carry;
+  endfunction
 
+  // States 0 to CHIPS_PER_STEP chips ahead
+  function automatic ahead_t lfsr_ahead(input lfsr_t state, input lfsr_t poly, input lfsr_t low,
+                                        input logic fib, input carries_t carry);
+    ahead_t result;
+    lfsr_t  top;
+    lfsr_t  kept;
+    lfsr_t  q;
+    top       = top_bit(low);
+    kept      = state & low;
+    q         = low_part(poly, low);
     result[0] = state;
     for (int unsigned k = 1; k < AHEAD; k++) begin
       if (fib) begin
@@ -129,8 +138,35 @@ package mbp_cgen_pkg;
         for (int unsigned j = 0; j < k; j++) result[k] |= (top >> (k - 1 - j)) & {LFSR_W{carry[j]}};
       end else begin
         result[k] = (kept << k) & low;
-        for (int unsigned j = 0; j < k; j++)
-        result[k] ^= ((q << (k - 1 - j)) & low) & {LFSR_W{carry[j]}};
+        for (int unsigned j = 0; j < k; j++) begin
+          result[k] ^= ((q << (k - 1 - j)) & low) & {LFSR_W{carry[j]}};
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // parity(M AND state k chips ahead), with M already inside the degree.
+  // The mask is moved onto the current state and the carries enter through
+  // parities of the settings alone, so a carry drives a few gates only.
+  typedef logic [CHIPS_PER_STEP-1:0] chip_parity_t;
+
+  function automatic chip_parity_t masked_parity(input lfsr_t state, input lfsr_t poly,
+                                                 input lfsr_t low, input logic fib,
+                                                 input carries_t carry, input lfsr_t mask);
+    chip_parity_t result;
+    lfsr_t        top;
+    lfsr_t        q;
+    lfsr_t        moved;
+    logic         weight;
+    top = top_bit(low);
+    q   = low_part(poly, low);
+    for (int unsigned k = 0; k < CHIPS_PER_STEP; k++) begin
+      moved     = fib ? (mask << k) : (mask >> k);
+      result[k] = ^(state & low & moved);
+      for (int unsigned j = 0; j < k; j++) begin
+        weight = fib ? |(mask & (top >> (k - 1 - j))) : ^((q << (k - 1 - j)) & low & mask);
+        result[k] ^= weight && carry[j];
       end
     end
     return result;
