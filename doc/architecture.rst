@@ -117,6 +117,33 @@ negations, then accumulates with 32-bit saturation. Dumps pass through a lane
 adder, a rounding shifter and a saturator into a small store buffer, which
 drains into the S port at the stream's own rate.
 
+Code generator
+==============
+
+Each of the eight contexts keeps its settings in effect, two LFSR states and
+an OVSF chip counter, and presents the four chips ahead of its phase as
+logic of those registers alone. The carries of the next four Galois steps,
+or the four new Fibonacci bits, are formed in parallel from the top bits of
+the state, and each masked parity is moved onto the current state, so a
+carry enters a chip through a single gate. The degree mask and the shift
+that aligns bit d-1 with the top bit are decoded on the write path and kept
+per polynomial, which keeps the priority encode off the chip and advance
+paths.
+
+A register write passes two pipeline registers and lands at the end of
+cycle m+2, so the steps of m+1 and m+2 still use and advance the old
+settings. Reads and jumps look through the two pipeline registers for the
+settings written in the two cycles before.
+
+A jump takes three stages. In the write cycle the context's polynomial and
+jump register are selected and shifted so that bit d-1 sits at the top. In
+the next cycle the top bits of the rows G(0) to G(d+3) are formed as a
+narrow serial chain. In the landing cycle every row bit is formed as a sum
+of those top bits, the step's count c picks the rows G(i+c), and one 25 x 25
+matrix, transposed for the Galois form, maps the state to its landing
+place. Advancing and jumping commute, so the landing takes the place of that
+cycle's advance.
+
 Sample memory and crossbar
 ==========================
 

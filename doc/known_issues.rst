@@ -20,10 +20,8 @@ check and every missed target, each with its reason.
      - Custom-1 instructions trap as illegal, the VMAC page reads as zero, and the multipath combining and FFT use cases cannot run. The MAC parameters of the sequencer are written but untested
    * - Front end (``mbp_dfe``) not built
      - Both ``tready`` outputs stay low and the DFE page reads as zero in every build, so no sample is stored and no trigger fires at the top level. The trigger unit is tested on its own
-   * - Code generator (``mbp_cgen``) not built
-     - ALU instructions whose code source is a context trap as illegal in every build, and the CGEN page reads as zero. The context paths of the ALU cluster are written but untested
    * - Default-build register test fails (``top_axil_regs``)
-     - The test checks the DFE and CGEN pages of the default build, which read as zero because their units are not built. It runs in ``make test`` as a listed known issue. The same test for the minimal build (``top_axil_regs_min``) passes
+     - The test checks the DFE page of the default build, which reads as zero because the front end is not built. It runs in ``make test`` as a listed known issue. The same test for the minimal build (``top_axil_regs_min``) passes
    * - MAC result FIFO registers
      - ``VMAC_RES_MAX``, ``VMAC_RES_INDEX`` and ``VMAC_RES_STATUS`` belong to the MAC datapath and are not decoded
    * - Use-case acceptance figures not measured

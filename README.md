@@ -31,9 +31,9 @@ controller jobs. The reference flow is ASAP7 at 368.64 MHz on one clock.
 
 ## Status
 
-The units in the diagram are built and run together in `mbp_top`. The MAC
-cluster (`mbp_cmac`), the front end (`mbp_dfe`) and the code generator
-(`mbp_cgen`) are not built yet. Their instructions trap as in a build
+The units in the diagram and the code generator (`mbp_cgen`) are built and
+run together in `mbp_top`. The MAC cluster (`mbp_cmac`) and the front end
+(`mbp_dfe`) are not built yet. Their instructions trap as in a build
 without them, and the antenna inputs refuse every sample. The list of known
 issues is in [doc/known_issues.rst](doc/known_issues.rst).
 
@@ -49,6 +49,9 @@ issues is in [doc/known_issues.rst](doc/known_issues.rst).
   saturation), descramble, add and subtract with rotation, maximum,
   minimum and threshold, saturating accumulators with sticky flags, faults
   with the fault interrupt.
+- Code generator: 8 contexts of two 25-bit LFSRs in Galois or Fibonacci
+  form combined as Gold codes with I and Q masks, OVSF codes for SF 4 to
+  512, phase loads and phase jumps, 4 chips per context per cycle.
 - Sample memory of 8 banks with one address generator each, and a crossbar
   with the two-cycle ownership hand-over and the drain of old reads.
 - Descriptor DMA with 8 bursts in flight, 4 KiB splitting, error and abort
