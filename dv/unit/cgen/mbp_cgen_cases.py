@@ -556,6 +556,24 @@ def scenario_jump(bench, rng):
             bench.step(rng.randint(0, 4), garbage=rng.randint(0, 7))
         if rng.random() < 0.3:
             bench.read(ctx, rng.choice([STATE_A, STATE_B, OVSF, JUMP_A, JUMP_N]), rng.randint(0, 4))
+    # A jump right after the writes it depends on: polynomial, form and
+    # state written one and two cycles before it, then a state write right
+    # after it
+    for _ in range(40):
+        ctx = rng.randint(0, CONTEXTS - 1)
+        taps = rng.choice([X_POLY, Y_POLY, (1 << 24) | (1 << 2), rng.randint(1, LFSR_MASK)])
+        n = rng.randint(0, 1 << 20)
+        racing = [(POLY_A, taps), (JUMP_A, poly_pow_x(n, full_poly(taps))),
+                  (CFG, rng.randint(0, 31)), (STATE_A, rng.randint(0, LFSR_MASK))]
+        rng.shuffle(racing)
+        for reg, value in racing[:rng.randint(1, 4)]:
+            bench.write(ctx, reg, value, rng.randint(0, 4))
+        bench.write(ctx, JUMP_N, n, rng.randint(0, 4))
+        if rng.random() < 0.5:
+            reg = rng.choice([STATE_A, STATE_B, OVSF, POLY_B])
+            bench.write(ctx, reg, legal(reg, rng.randint(0, 0xFFFFFFFF), rng), rng.randint(0, 4))
+        for _ in range(rng.randint(0, 4)):
+            bench.step(rng.randint(0, 4))
     bench.idle(20, 2)
 
 
