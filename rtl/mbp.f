@@ -3,6 +3,7 @@
 // ============================================================================
 rtl/pkg/mbp_pkg.sv
 rtl/ctl/mbp_ctl_pkg.sv
+rtl/cgen/mbp_cgen_pkg.sv
 rtl/dma/mbp_dma_pkg.sv
 rtl/evt/mbp_evt_pkg.sv
 rtl/vseq/mbp_vseq_pkg.sv
@@ -57,6 +58,9 @@ rtl/dma/mbp_dma_wr.sv
 rtl/evt/mbp_evt.sv
 rtl/evt/mbp_evt_irq.sv
 rtl/evt/mbp_evt_trig.sv
+rtl/cgen/mbp_cgen.sv
+rtl/cgen/mbp_cgen_ctx.sv
+rtl/cgen/mbp_cgen_jump.sv
 rtl/top/mbp_glb.sv
 rtl/top/mbp_regdec.sv
 rtl/top/mbp_top.sv

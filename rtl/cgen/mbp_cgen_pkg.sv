@@ -1,0 +1,183 @@
+// ============================================================================
+// mbp_cgen_pkg.sv  Code generator fields and LFSR arithmetic
+// ============================================================================
+
+package mbp_cgen_pkg;
+  import mbp_pkg::*;
+
+  // ==========================================================================
+  // Widths and register fields
+  // ==========================================================================
+  localparam int unsigned LFSR_W = LFSR_MAX_W;
+  localparam int unsigned SHIFT_W = 5;
+  localparam int unsigned OVSF_W = 9;
+  localparam int unsigned LOG_SF_W = 4;
+  localparam int unsigned CFG_W = 5;
+  localparam int unsigned STEP_COUNT_W = 3;
+
+  localparam int unsigned OVSF_CODE_LSB = 0;
+  localparam int unsigned OVSF_LOG_SF_LSB = 16;
+  localparam int unsigned OVSF_COUNT_LSB = 20;
+  localparam int unsigned WRITE_W = OVSF_COUNT_LSB + OVSF_W;
+
+  localparam int unsigned CFG_GOLD = 0;
+  localparam int unsigned CFG_OVSF = 1;
+  localparam int unsigned CFG_ZERO = 2;
+  localparam int unsigned CFG_FIB_A = 3;
+  localparam int unsigned CFG_FIB_B = 4;
+
+  typedef logic [LFSR_W-1:0] lfsr_t;
+  typedef logic [OVSF_W-1:0] ovsf_t;
+  typedef logic [SHIFT_W-1:0] shift_t;
+  typedef lfsr_t [LFSR_W-1:0] jump_rows_t;
+
+  // Context registers, one code per writable register
+  typedef enum logic [3:0] {
+    CREG_POLY_A  = 4'd0,
+    CREG_POLY_B  = 4'd1,
+    CREG_STATE_A = 4'd2,
+    CREG_STATE_B = 4'd3,
+    CREG_MASK_AI = 4'd4,
+    CREG_MASK_BI = 4'd5,
+    CREG_MASK_AQ = 4'd6,
+    CREG_MASK_BQ = 4'd7,
+    CREG_OVSF    = 4'd8,
+    CREG_JUMP_A  = 4'd9,
+    CREG_JUMP_B  = 4'd10,
+    CREG_JUMP_N  = 4'd11,
+    CREG_CFG     = 4'd12
+  } creg_e;
+
+  // Register write on its way to the contexts
+  typedef struct packed {
+    logic             valid;
+    logic [CTX_W-1:0] ctx;
+    creg_e            creg;
+    logic [XLEN-1:0]  data;
+    lfsr_t            low;
+    shift_t           shift;
+  } cwrite_t;
+
+  // Settings of a context that shape its chips
+  typedef struct packed {
+    lfsr_t               poly_a;
+    lfsr_t               poly_b;
+    lfsr_t               mask_ai;
+    lfsr_t               mask_bi;
+    lfsr_t               mask_aq;
+    lfsr_t               mask_bq;
+    ovsf_t               code;
+    logic [LOG_SF_W-1:0] log_sf;
+    logic [CFG_W-1:0]    cfg;
+  } ctx_cfg_t;
+
+  // ==========================================================================
+  // LFSR arithmetic
+  // ==========================================================================
+
+  // Bits below the degree, set from the highest tap down
+  function automatic lfsr_t low_mask(input lfsr_t poly);
+    lfsr_t mask;
+    mask[LFSR_W-1] = poly[LFSR_W-1];
+    for (int j = LFSR_W - 2; j >= 0; j--) mask[j] = mask[j+1] || poly[j];
+    return mask;
+  endfunction
+
+  // Bit d-1, where d is the degree
+  function automatic lfsr_t top_bit(input lfsr_t low);
+    return low & ~(low >> 1);
+  endfunction
+
+  // Low part q of the feedback polynomial
+  function automatic lfsr_t low_part(input lfsr_t poly, input lfsr_t low);
+    return ((poly << 1) | lfsr_t'(1)) & low;
+  endfunction
+
+  // The carries (Galois) and new bits (Fibonacci) of the next four steps,
+  // formed from the top bits of the current state in parallel
+  localparam int unsigned AHEAD = CHIPS_PER_STEP + 1;
+  typedef lfsr_t [AHEAD-1:0] ahead_t;
+  typedef logic [CHIPS_PER_STEP-1:0] carries_t;
+
+  function automatic carries_t lfsr_carries(input lfsr_t state, input lfsr_t poly, input lfsr_t low,
+                                            input logic fib);
+    carries_t carry;
+    carries_t state_top;
+    carries_t q_top;
+    lfsr_t    top;
+    lfsr_t    kept;
+    lfsr_t    q;
+    top  = top_bit(low);
+    kept = state & low;
+    q    = low_part(poly, low);
+    for (int unsigned i = 0; i < CHIPS_PER_STEP; i++) begin
+      state_top[i] = |(kept & (top >> i));
+      q_top[i]     = |(q & (top >> i));
+    end
+    for (int unsigned k = 0; k < CHIPS_PER_STEP; k++) begin
+      carry[k] = fib ? ^((kept >> k) & q) : state_top[k];
+      for (int unsigned j = 0; j < k; j++) carry[k] ^= q_top[k-1-j] && carry[j];
+    end
+    return carry;
+  endfunction
+
+  // States 0 to CHIPS_PER_STEP chips ahead
+  function automatic ahead_t lfsr_ahead(input lfsr_t state, input lfsr_t poly, input lfsr_t low,
+                                        input logic fib, input carries_t carry);
+    ahead_t result;
+    lfsr_t  top;
+    lfsr_t  kept;
+    lfsr_t  q;
+    top       = top_bit(low);
+    kept      = state & low;
+    q         = low_part(poly, low);
+    result[0] = state;
+    for (int unsigned k = 1; k < AHEAD; k++) begin
+      if (fib) begin
+        result[k] = kept >> k;
+        for (int unsigned j = 0; j < k; j++) result[k] |= (top >> (k - 1 - j)) & {LFSR_W{carry[j]}};
+      end else begin
+        result[k] = (kept << k) & low;
+        for (int unsigned j = 0; j < k; j++) begin
+          result[k] ^= ((q << (k - 1 - j)) & low) & {LFSR_W{carry[j]}};
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // parity(M AND state k chips ahead), with M already inside the degree.
+  // The mask is moved onto the current state and the carries enter through
+  // parities of the settings alone, so a carry drives a few gates only.
+  typedef logic [CHIPS_PER_STEP-1:0] chip_parity_t;
+
+  function automatic chip_parity_t masked_parity(input lfsr_t state, input lfsr_t poly,
+                                                 input lfsr_t low, input logic fib,
+                                                 input carries_t carry, input lfsr_t mask);
+    chip_parity_t result;
+    lfsr_t        top;
+    lfsr_t        q;
+    lfsr_t        moved;
+    logic         weight;
+    top = top_bit(low);
+    q   = low_part(poly, low);
+    for (int unsigned k = 0; k < CHIPS_PER_STEP; k++) begin
+      moved     = fib ? (mask << k) : (mask >> k);
+      result[k] = ^(state & low & moved);
+      for (int unsigned j = 0; j < k; j++) begin
+        weight = fib ? |(mask & (top >> (k - 1 - j))) : ^((q << (k - 1 - j)) & low & mask);
+        result[k] ^= weight && carry[j];
+      end
+    end
+    return result;
+  endfunction
+
+  // Degree from the low mask, and the left shift that puts bit d-1 at the top
+  function automatic shift_t align_shift(input lfsr_t low);
+    shift_t degree;
+    degree = '0;
+    for (int j = 0; j < LFSR_W; j++) degree += SHIFT_W'(low[j]);
+    return SHIFT_W'(LFSR_W) - degree;
+  endfunction
+
+endpackage
