@@ -269,9 +269,12 @@ the description).
 
 The controller and the host share one register bus. The controller always
 wins, and a host access waits until a cycle in which the controller makes
-none, so host traffic never changes the controller's timing. A controller
-register load returns its data with the same latency as a DTCM load, and a
-controller register store takes effect at the end of its memory stage.
+none, so host traffic never changes the controller's timing. The
+controller uses the bus only in the memory stage of a register load or
+store. A register store takes effect at the end of that cycle. A register
+load's data is written to the register file in writeback and reaches a
+later instruction one cycle later than DTCM data (section `Controller
+timing`_).
 
 Registers
 =========
@@ -988,9 +991,12 @@ cycle.
    * - Not taken branch
      - 0
      - Fetch continues in sequence
-   * - Load followed by a dependent instruction
+   * - DTCM load followed by a dependent instruction
      - 1
-     - Both DTCM and register loads. The dependent instruction is in execute 2 cycles after the load
+     - The dependent instruction is in execute 2 cycles after the load
+   * - Register load followed by a dependent instruction
+     - 2
+     - The read data is not forwarded. The dependent instruction is in execute 3 cycles after the load, so one instruction between them leaves 1 cycle
    * - MUL, MULH, MULHSU, MULHU followed by a dependent instruction
      - 1
      - The product is forwarded from the memory stage's end
@@ -1040,6 +1046,21 @@ The rules below complete the controller's timing and behaviour.
   and the build alone is found in decode. This covers an unknown CSR, a
   write to a read-only CSR, and every vector check except the length, the
   MAC product shift and the faulted check.
+* A register load holds its dependent instruction in decode while the load
+  is in execute and in the memory stage, and execute holds a bubble in those
+  cycles. A younger instruction that writes the same register between them
+  hides the load, and the dependent instruction then waits only for that
+  instruction. Store data and store addresses, vector operands, branch and
+  JALR operands, CSR sources and multiply and divide operands all count as
+  uses. The penalty follows program order across a hardware loop redirect,
+  so a register load at ``lplend`` delays a dependent instruction at
+  ``lplstart`` by 2 cycles.
+* A register load is in writeback and retires in the same cycles as a DTCM
+  load. Its bubbles count in ``mcycle`` and not in ``minstret``. An
+  interrupt that becomes due in a bubble is taken on the dependent
+  instruction when it enters execute, with ``mepc`` set to that instruction.
+  A register load that traps adds no penalty, because the trap flushes the
+  dependent instruction. A load into x0 still reads the register.
 * A read of ``mcycle`` in execute in cycle t returns t. A write of X in
   cycle t makes a read in cycle t+k return X+k-1, and ``mcycleh`` works the
   same on bits 63:32. A write to one half loads that half and keeps the

@@ -70,6 +70,8 @@ module mbp_ctl
   decoded_t                                  id_decoded;
   logic     [       XLEN-1:0]                id_rs1;
   logic     [       XLEN-1:0]                id_rs2;
+  logic                                      ex_late;
+  logic                                      mem_late;
   logic                                      load_use;
   logic                                      id_hold;
 
@@ -192,6 +194,7 @@ module mbp_ctl
   logic                                      wb_we_q;
   logic     [       XLEN-1:0]                wb_result_q;
   logic                                      wb_load_q;
+  logic                                      wb_regs_load_q;
   logic     [       XLEN-1:0]                wb_load_data;
   logic     [       XLEN-1:0]                wb_data;
 
@@ -306,10 +309,19 @@ module mbp_ctl
       .wdata_i  (wb_data)
   );
 
-  // Load and multiply results reach EX one cycle late
-  assign load_use = id_valid_q && ex_valid_q && (ex_decoded_q.is_load || ex_decoded_q.is_mul) &&
-      ex_decoded_q.writes_rd && ((id_decoded.uses_rs1 && id_decoded.rs1 == ex_decoded_q.rd) ||
-                             (id_decoded.uses_rs2 && id_decoded.rs2 == ex_decoded_q.rd));
+  // Load and multiply results reach EX one cycle late. Register-bus data
+  // reaches EX only through the register file, so a register load also
+  // holds its user while in MEM, unless the instruction in EX writes the
+  // same register.
+  assign ex_late = ex_valid_q && (ex_decoded_q.is_load || ex_decoded_q.is_mul) && ex_decoded_q.writes_rd;
+  assign mem_late = mem_valid_q && mem_load_q && mem_regs_q && mem_we_q &&
+      !(ex_valid_q && ex_decoded_q.writes_rd && ex_decoded_q.rd == mem_rd_q);
+
+  assign load_use = id_valid_q &&
+      ((ex_late && ((id_decoded.uses_rs1 && id_decoded.rs1 == ex_decoded_q.rd) ||
+                    (id_decoded.uses_rs2 && id_decoded.rs2 == ex_decoded_q.rd))) ||
+       (mem_late && ((id_decoded.uses_rs1 && id_decoded.rs1 == mem_rd_q) ||
+                     (id_decoded.uses_rs2 && id_decoded.rs2 == mem_rd_q))));
 
   assign id_hold = id_valid_q && (ex_hold || load_use);
 
@@ -347,8 +359,9 @@ module mbp_ctl
   // Execute: operands and ALU
   // ==========================================================================
   // Forward selects for the instruction in EX next cycle, from the stages
-  // as they will be then. Load data comes straight off the macros and the
-  // register bus in WB, so it enters the operands at the last AND-OR level.
+  // as they will be then. DTCM load data comes straight off the macros in
+  // WB, so it enters the operands at the last AND-OR level. Register-bus
+  // data is never forwarded. It reaches EX through the register file.
   assign src_next[0] = ex_hold ? ex_decoded_q.rs1 : id_decoded.rs1;
   assign src_next[1] = ex_hold ? ex_decoded_q.rs2 : id_decoded.rs2;
 
@@ -466,7 +479,6 @@ module mbp_ctl
       .mem_funct3_i   (mem_funct3_q),
       .mem_offset_i   (mem_addr_q[1:0]),
       .wb_dtcm_rdata_i(dtcm_rdata),
-      .wb_regs_rdata_i(regbus.rdata),
       .wb_load_data_o (wb_load_data)
   );
 
@@ -706,15 +718,25 @@ module mbp_ctl
   end
 
   always_ff @(posedge clk_i) begin
-    wb_pc_q     <= mem_pc_q;
-    wb_instr_q  <= mem_instr_q;
-    wb_rd_q     <= mem_rd_q;
-    wb_we_q     <= mem_we_q;
-    wb_result_q <= mem_mul_q ? mul_product : mem_result_q;
-    wb_load_q   <= mem_load_q;
+    wb_pc_q        <= mem_pc_q;
+    wb_instr_q     <= mem_instr_q;
+    wb_rd_q        <= mem_rd_q;
+    wb_we_q        <= mem_we_q;
+    wb_result_q    <= mem_mul_q ? mul_product : mem_result_q;
+    wb_load_q      <= mem_load_q;
+    wb_regs_load_q <= mem_load_q && mem_regs_q;
   end
 
-  assign wb_data  = wb_load_q ? wb_load_data : wb_result_q;
+  // Register-bus data goes only to the register file and its write-through
+  always_comb begin
+    if (wb_regs_load_q) begin
+      wb_data = regbus.rdata;
+    end else if (wb_load_q) begin
+      wb_data = wb_load_data;
+    end else begin
+      wb_data = wb_result_q;
+    end
+  end
 
   // ==========================================================================
   // WFI wait and jobs

@@ -31,7 +31,6 @@ module mbp_ctl_lsu
 
     // Writeback
     input  logic [XLEN-1:0] wb_dtcm_rdata_i,
-    input  logic [XLEN-1:0] wb_regs_rdata_i,
     output logic [XLEN-1:0] wb_load_data_o
 );
 
@@ -49,7 +48,6 @@ module mbp_ctl_lsu
   logic            upper_ext;
   logic [     3:0] sign_sel;
 
-  logic            regs_q;
   logic [     3:0] byte0_sel_q;
   logic [     1:0] byte1_sel_q;
   logic            upper_sel_q;
@@ -104,7 +102,8 @@ module mbp_ctl_lsu
   // ==========================================================================
 
   // The selects are one-hot and registered, because the load data is
-  // forwarded into EX in the cycle in which it leaves the macros.
+  // forwarded into EX in the cycle in which it leaves the macros. Register
+  // loads leave every select low.
   assign dtcm_load   = mem_load_i && !mem_regs_i;
   assign load_signed = !mem_funct3_i[2];
 
@@ -140,7 +139,6 @@ module mbp_ctl_lsu
 
   // Data path selects only, so no reset
   always_ff @(posedge clk_i) begin
-    regs_q      <= mem_load_i && mem_regs_i;
     byte0_sel_q <= byte0_sel;
     byte1_sel_q <= byte1_sel;
     upper_sel_q <= upper_sel;
@@ -153,13 +151,12 @@ module mbp_ctl_lsu
   // Load alignment
   // ==========================================================================
 
-  // Only word accesses reach the register bus, so its data is not shifted
   assign word = wb_dtcm_rdata_i;
   assign sign = |(sign_sel_q &{word[31], word[23], word[15], word[7]});
   assign ext  = {8{sign}};
 
   always_comb begin
-    wb_load_data_o = {XLEN{regs_q}} & wb_regs_rdata_i;
+    wb_load_data_o = '0;
     for (int b = 0; b < 4; b++) begin
       wb_load_data_o[7:0] |= {8{byte0_sel_q[b]}} & word[8*b+:8];
     end

@@ -102,7 +102,8 @@ module mbp_regdec
   assign host_err_o  = host_gnt_o && err;
 
   // Read return. The page is kept one-hot so that the return is one AND-OR
-  // level, because the controller forwards it into execute in this cycle.
+  // level, because the controller writes it to its register file in this
+  // cycle.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       read_page_q <= '0;

@@ -18,6 +18,7 @@ REDIRECT_DELAY = 3
 TRAP_DELAY = 4
 INTERRUPT_DELAY = 4
 LOAD_USE_DISTANCE = 2
+REGISTER_LOAD_USE_DISTANCE = 3
 DIVIDE_CYCLES = 34
 JOB_FETCH_TO_EXECUTE = 3
 WFI_TO_JOB_FETCH = 1
@@ -142,8 +143,7 @@ class Controller:
 
         self.commits.append(Commit(decoded.pc, decoded.insn, outcome.rd, outcome.value, last + EXECUTE_TO_WRITEBACK))
         if outcome.rd:
-            late = outcome.kind in ("load", "mul")
-            self.ready[outcome.rd] = last + (LOAD_USE_DISTANCE if late else 1)
+            self.ready[outcome.rd] = last + self.use_distance(outcome)
         self.front = last + (REDIRECT_DELAY if outcome.redirect else 1)
 
         if outcome.kind == "store" and outcome.address == iss.MBX_C2H_MSG0_ADDR and outcome.data:
@@ -151,6 +151,15 @@ class Controller:
             self.end_cycle = last + EXECUTE_TO_WRITEBACK
         elif outcome.kind == "wfi":
             self.wait(last)
+
+    @staticmethod
+    def use_distance(outcome):
+        """Cycles from the last execute cycle to the first that can use rd."""
+        if outcome.kind == "load" and iss.REG_BASE <= outcome.address < iss.REG_BASE + iss.REG_BYTES:
+            return REGISTER_LOAD_USE_DISTANCE
+        if outcome.kind in ("load", "mul"):
+            return LOAD_USE_DISTANCE
+        return 1
 
     # ------------------------------------------------------------------------
     # Vector issue

@@ -771,7 +771,7 @@ class Hart:
             size = {0: 1, 1: 2, 2: 4, 4: 1, 5: 2}[funct3]
             raw = self.load(address, size, memory_cycle)
             result = sext(raw, 8 * size) & MASK32 if funct3 in (0, 1) else raw
-            outcome.kind = "load"
+            outcome.kind, outcome.address = "load", address
         elif opcode == OPC_STORE:
             address = (a + sext(((insn >> 25) << 5) | ((insn >> 7) & 0x1F), 12)) & MASK32
             size = {0: 1, 1: 2, 2: 4}[funct3]

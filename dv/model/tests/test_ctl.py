@@ -343,6 +343,28 @@ class Timing(unittest.TestCase):
         self.assertEqual([commit.cycle for commit in controller.commits[:8]], [5, 6, 7, 8, 10, 11, 12, 13])
         self.assertEqual(controller.end_cycle, 17)
 
+    def test_register_load_use(self):
+        body = [
+            lui("t0", 0x20),
+            load("lw", "t1", "t0", 0),
+            opi("addi", "t2", "t1", 1),
+            load("lw", "t3", "t0", 0),
+            NOP,
+            opi("addi", "t4", "t3", 1),
+            load("lw", "t5", "t0", 0),
+            NOP,
+            NOP,
+            opi("addi", "t6", "t5", 1),
+            load("lw", "a0", "t0", 0),
+            lui("a0", 1),
+            opi("addi", "a1", "a0", 1),
+        ]
+        controller = run(body + end_sequence())
+        self.assertEqual(
+            [commit.cycle for commit in controller.commits[:13]], [5, 6, 9, 10, 11, 13, 14, 15, 16, 17, 18, 19, 20]
+        )
+        self.assertEqual(controller.hart.x[7], 0x4D42_5002)
+
     def test_lui_after_load_has_no_hazard(self):
         body = [lui("t0", 0x10), load("lw", "t1", "t0", 0), lui("t2", 6 << 3)]
         controller = run(body + end_sequence())

@@ -240,7 +240,8 @@ main:
         csrr    a2, mcycleh
         EXPECT  a2, 9, 62
 
-        # mcycle and the testbench count the same cycles after the write
+        # mcycle and the testbench count the same cycles after the write. The
+        # register load holds the write 2 cycles, so mcycle ends 3 behind.
         li      a1, 0
         csrw    mcycleh, a1
         TB_READ a2, TB_CYCLE
@@ -248,7 +249,7 @@ main:
         TB_READ a3, TB_CYCLE
         csrr    a4, mcycle
         sub     a4, a4, a3
-        EXPECT  a4, -2, 63
+        EXPECT  a4, -3, 63
 
 # ============================================================================
 # Loop registers

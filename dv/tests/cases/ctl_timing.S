@@ -92,12 +92,30 @@ main:
         EXPECT_CYCLES 4, 11
         EXPECT  a6, 0x1236, 12
 
+        # A register load holds its user 2 cycles, 1 with one instruction between
         csrr    t0, mcycle
         lw      a4, TB_SCRATCH(a5)
         addi    a6, a4, 1
         csrr    t1, mcycle
-        EXPECT_CYCLES 4, 13
+        EXPECT_CYCLES 5, 13
         EXPECT  a6, 0x1235, 14
+
+        csrr    t0, mcycle
+        lw      a4, TB_SCRATCH(a5)
+        addi    a7, a2, 1
+        addi    a6, a4, 2
+        csrr    t1, mcycle
+        EXPECT_CYCLES 5, 36
+        EXPECT  a6, 0x1236, 37
+
+        csrr    t0, mcycle
+        lw      a4, TB_SCRATCH(a5)
+        addi    a7, a2, 1
+        addi    a7, a2, 2
+        addi    a6, a4, 3
+        csrr    t1, mcycle
+        EXPECT_CYCLES 5, 38
+        EXPECT  a6, 0x1237, 39
 
         # Store data and a branch operand wait for a load too
         csrr    t0, mcycle
