@@ -50,3 +50,4 @@ export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 # ----------------------------------------------------------------------------
 
 export POST_FLOORPLAN_TCL = $(SYN_DIR)floorplan_post.tcl
+export POST_GLOBAL_ROUTE_TCL = $(SYN_DIR)global_route_post.tcl
