@@ -37,6 +37,8 @@ module mbp_ctl_chk
     input logic            ex_mul_i,
     input logic [     4:0] ex_rs1_addr_i,
     input logic [     4:0] ex_rs2_addr_i,
+    input logic            ex_uses_rs1_i,
+    input logic            ex_uses_rs2_i,
     input logic [XLEN-1:0] ex_rs1_reg_i,
     input logic [XLEN-1:0] ex_rs2_reg_i,
     input logic            mem_we_i,
@@ -44,6 +46,7 @@ module mbp_ctl_chk
     input logic [XLEN-1:0] mem_result_i,
     input logic            wb_we_i,
     input logic [     4:0] wb_rd_i,
+    input logic            wb_regs_load_i,
     input logic [XLEN-1:0] wb_data_i,
     input logic [XLEN-1:0] rs1_value_i,
     input logic [XLEN-1:0] rs2_value_i,
@@ -157,6 +160,8 @@ module mbp_ctl_chk
   // Case equality, because an operand read from a register never written is X.
   logic [XLEN-1:0] rs1_expected;
   logic [XLEN-1:0] rs2_expected;
+  logic            rs1_regs_load;
+  logic            rs2_regs_load;
 
   always_comb begin
     rs1_expected = ex_rs1_reg_i;
@@ -174,11 +179,24 @@ module mbp_ctl_chk
     end
   end
 
+  // Register-bus data is not forwarded, so an operand whose newest result
+  // is a register load in WB holds no defined value and must not be used
+  assign rs1_regs_load = wb_valid_i && wb_we_i && wb_regs_load_i && wb_rd_i == ex_rs1_addr_i &&
+      !(mem_valid_i && mem_we_i && mem_rd_i == ex_rs1_addr_i);
+  assign rs2_regs_load = wb_valid_i && wb_we_i && wb_regs_load_i && wb_rd_i == ex_rs2_addr_i &&
+      !(mem_valid_i && mem_we_i && mem_rd_i == ex_rs2_addr_i);
+
   a_forward_rs1 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i |-> rs1_value_i === rs1_expected);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex_valid_i && !rs1_regs_load |-> rs1_value_i === rs1_expected);
 
   a_forward_rs2 :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i |-> rs2_value_i === rs2_expected);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex_valid_i && !rs2_regs_load |-> rs2_value_i === rs2_expected);
+
+  a_register_load_unused :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex_valid_i |-> !(ex_uses_rs1_i && rs1_regs_load) && !(ex_uses_rs2_i && rs2_regs_load));
 
   a_forward_mul :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -84,6 +84,9 @@ main:
         lw      t0, MSG0(s2)
         lw      t0, 0(s0)
         addi    t1, t0, 1
+        lw      t0, 0(s1)
+        nop
+        csrrwi  t1, mscratch, 5
 
 // Multiply and divide
         lw      t0, MSG0(s2)
