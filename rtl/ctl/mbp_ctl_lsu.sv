@@ -44,19 +44,17 @@ module mbp_ctl_lsu
   logic [     3:0] byte0_sel;
   logic [     1:0] byte1_sel;
   logic            upper_sel;
-  logic            byte1_ext;
-  logic            upper_ext;
   logic [     3:0] sign_sel;
+  logic [     3:0] byte1_sign_sel;
 
   logic [     3:0] byte0_sel_q;
   logic [     1:0] byte1_sel_q;
   logic            upper_sel_q;
-  logic            byte1_ext_q;
-  logic            upper_ext_q;
   logic [     3:0] sign_sel_q;
+  logic [     3:0] byte1_sign_sel_q;
   logic [XLEN-1:0] word;
   logic            sign;
-  logic [     7:0] ext;
+  logic            byte1_sign;
 
   // ==========================================================================
   // Address checks
@@ -103,7 +101,8 @@ module mbp_ctl_lsu
 
   // The selects are one-hot and registered, because the load data is
   // forwarded into EX in the cycle in which it leaves the macros. Register
-  // loads leave every select low.
+  // loads leave every select low. Bits 15:8 have their own sign select, so
+  // that no sign net drives all 24 extended bits.
   assign dtcm_load   = mem_load_i && !mem_regs_i;
   assign load_signed = !mem_funct3_i[2];
 
@@ -111,22 +110,19 @@ module mbp_ctl_lsu
     byte0_sel = '0;
     byte1_sel = '0;
     upper_sel = 1'b0;
-    byte1_ext = 1'b0;
-    upper_ext = 1'b0;
-    sign_sel  = '0;
+    sign_sel = '0;
+    byte1_sign_sel = '0;
     if (dtcm_load) begin
       unique case (mem_funct3_i[1:0])
         SIZE_BYTE: begin
           byte0_sel[mem_offset_i] = 1'b1;
-          sign_sel[mem_offset_i]  = load_signed;
-          byte1_ext               = 1'b1;
-          upper_ext               = 1'b1;
+          sign_sel[mem_offset_i] = load_signed;
+          byte1_sign_sel[mem_offset_i] = load_signed;
         end
         SIZE_HALF: begin
           byte0_sel[{mem_offset_i[1], 1'b0}] = 1'b1;
           byte1_sel[mem_offset_i[1]]         = 1'b1;
           sign_sel[{mem_offset_i[1], 1'b1}]  = load_signed;
-          upper_ext                          = 1'b1;
         end
         default: begin
           byte0_sel[0] = 1'b1;
@@ -139,21 +135,20 @@ module mbp_ctl_lsu
 
   // Data path selects only, so no reset
   always_ff @(posedge clk_i) begin
-    byte0_sel_q <= byte0_sel;
-    byte1_sel_q <= byte1_sel;
-    upper_sel_q <= upper_sel;
-    byte1_ext_q <= byte1_ext;
-    upper_ext_q <= upper_ext;
-    sign_sel_q  <= sign_sel;
+    byte0_sel_q      <= byte0_sel;
+    byte1_sel_q      <= byte1_sel;
+    upper_sel_q      <= upper_sel;
+    sign_sel_q       <= sign_sel;
+    byte1_sign_sel_q <= byte1_sign_sel;
   end
 
   // ==========================================================================
   // Load alignment
   // ==========================================================================
 
-  assign word = wb_dtcm_rdata_i;
-  assign sign = |(sign_sel_q &{word[31], word[23], word[15], word[7]});
-  assign ext  = {8{sign}};
+  assign word       = wb_dtcm_rdata_i;
+  assign sign       = |(sign_sel_q &{word[31], word[23], word[15], word[7]});
+  assign byte1_sign = |(byte1_sign_sel_q &{word[31], word[23], word[15], word[7]});
 
   always_comb begin
     wb_load_data_o = '0;
@@ -161,8 +156,8 @@ module mbp_ctl_lsu
       wb_load_data_o[7:0] |= {8{byte0_sel_q[b]}} & word[8*b+:8];
     end
     wb_load_data_o[15:8] |= ({8{byte1_sel_q[0]}} & word[15:8]) | ({8{byte1_sel_q[1]}} & word[31:24]) |
-        ({8{byte1_ext_q}} & ext);
-    wb_load_data_o[31:16] |= ({16{upper_sel_q}} & word[31:16]) | ({16{upper_ext_q}} & {2{ext}});
+        {8{byte1_sign}};
+    wb_load_data_o[31:16] |= ({16{upper_sel_q}} & word[31:16]) | {16{sign}};
   end
 
 endmodule
