@@ -92,7 +92,7 @@ trigger unit and the top level. Area counts cells and macros.
      - Value
      - Target
    * - Cells, macros included
-     - 149,533
+     - 150,445
      -
    * - Registers (flop bits)
      - 22,605
@@ -101,31 +101,31 @@ trigger unit and the top level. Area counts cells and macros.
      - 152
      -
    * - Area
-     - 93,651 um²
+     - 93,670 um²
      -
    * - Of which macros
      - 73,613 um²
      -
    * - Worst slack, netlist timing
-     - -141.1 ps
+     - -125.9 ps
      - 0 ps
    * - Total negative slack, netlist timing
-     - -256 ps
+     - -658 ps
      - 0 ps
    * - Failing endpoints, netlist timing
-     - 11
+     - 48
      - 0
    * - Worst slack, synthesis estimate of the layout
-     - +5 ps
+     - +65 ps
      - 0 ps
 
 Two slack figures are given. The netlist timing uses ideal clocks and wires
 estimated from fan-out, with no buffering or sizing. The synthesis estimate
 adds the buffering and repair that layout will do. Synthesis trades any
 slack beyond its own estimate for area, so the netlist timing of one unit
-moves from run to run when another unit changes. Six runs with identical
-controller RTL gave the controller between +6.8 ps and -230.7 ps. The
-layout of a unit is the figure that counts for release.
+moves from run to run when another unit changes. Six runs of the
+controller RTL before the register-load change gave it between +6.8 ps and
+-230.7 ps. The layout of a unit is the figure that counts for release.
 
 The units are kept as modules of their own in synthesis, so that each can
 be counted. The table below gives their figures from the same run.
@@ -141,77 +141,77 @@ be counted. The table below gives their figures from the same run.
      - Area (um²)
      - Worst slack (ps)
    * - mbp_ctl
-     - 16,325
+     - 16,580
      - 2,448
      - 24
-     - 31,738.0
-     - -141.1
+     - 31,754.3
+     - -125.9
    * - mbp_vseq
-     - 6,468
+     - 6,379
      - 1,265
      - 0
-     - 854.2
-     - 63.6
+     - 850.4
+     - 94.1
    * - mbp_vlsu
-     - 4,633
+     - 4,635
      - 1,515
      - 0
-     - 705.1
-     - 598.1
+     - 705.7
+     - 634.8
    * - mbp_calu
-     - 62,808
+     - 62,724
      - 6,632
      - 0
-     - 7,939.3
-     - 347.8
+     - 7,936.6
+     - 343.5
    * - mbp_mem
-     - 21,955
+     - 21,923
      - 1,112
      - 128
-     - 46,886.1
-     - 150.1
+     - 46,886.3
+     - 241.9
    * - mbp_xbar
-     - 9,134
+     - 9,138
      - 1,514
      - 0
-     - 1,270.2
-     - 426.2
+     - 1,266.3
+     - 476.1
    * - mbp_dma
-     - 21,289
+     - 21,428
      - 5,941
      - 0
-     - 3,133.9
-     - 561.0
+     - 3,138.4
+     - 380.7
    * - mbp_dma_host
-     - 585
+     - 591
      - 169
      - 0
-     - 85.5
-     - 1,126.2
+     - 85.9
+     - 1,130.5
    * - mbp_dma_mbx
-     - 1,063
+     - 1,055
      - 290
      - 0
      - 152.7
-     - 1,235.6
+     - 1,175.1
    * - mbp_evt
-     - 4,931
+     - 5,697
      - 1,707
      - 0
-     - 849.7
-     - 607.2
+     - 859.5
+     - 432.9
    * - mbp_regdec
-     - 231
+     - 185
      - 6
      - 0
-     - 25.0
-     - 1,650.5
+     - 22.7
+     - 1,672.1
    * - mbp_glb
-     - 42
+     - 39
      - 6
      - 0
-     - 4.7
-     - 1,497.1
+     - 4.5
+     - 1,513.0
 
 A unit's slack is that of the worst path ending in it.
 
@@ -230,35 +230,41 @@ group of registers. Levels count the cells on the path, buffers included.
      - Unit
      - Start and end
      - Cause in the RTL
-   * - -141.1
+   * - -125.9
      - 42
      - mbp_ctl
-     - ``u_regdec/read_page_q`` to ``u_ctl/mem_result_q``
-     - A register-bus load's data passes the load path and is forwarded
-       from write-back into the ALU in the same cycle
-   * - -19.1
-     - 32
+     - ``u_tcm...u_dtcm.g_macros.sel_q`` to ``u_ctl/mem_result_q``
+     - A DTCM load's data passes the tile and byte selects and is forwarded
+       from writeback through the ALU in the same cycle
+   * - -38.8
+     - 35
      - mbp_ctl
-     - ``u_ctl/mem_valid_q`` to ``u_mul.sum_q``
-     - A trap in the memory stage gates the multiplier's operand capture
-   * - -4.5
-     - 45
+     - ``u_tcm...u_dtcm.g_macros.sel_q`` to ``u_fetch.if_fault_q``
+     - A DTCM load forwarded into a branch compare redirects the fetch
+   * - -32.2
+     - 35
      - mbp_ctl
-     - ``u_ctl/mem_valid_q`` to the ITCM tile select
-     - The trap redirect drives the instruction memory address
-   * - -4.2
-     - 44
-     - mbp_ctl
-     - ``u_ctl/mem_valid_q`` to the ITCM macro enable
-     - The trap redirect drives the instruction memory enable
+     - ``u_tcm...u_dtcm.g_macros.sel_q`` to ``u_fetch.if_pc_q``
+     - As above, into the fetch address
+
+The register-bus load of the previous round no longer appears, because
+its data now goes only to the register file (Interface Specification,
+section Controller timing). Every remaining failing
+path is the DTCM load-use forward that the specification fixes at one
+cycle. Two rounds on it (the register-load change, then separate sign
+selects for bits 15:8 and 31:16 of a loaded byte) moved the worst slack
+from -163.0 ps to -125.9 ps. The synthesis estimate of the same run, which
+buffers the fan-out of the loaded sign and operand bits, gives +65 ps.
 
 Layout Results
 ==============
 
 The controller and the crossbar were each taken through the full flow by
-``make pnr PNR_UNIT=mbp_ctl`` and ``make pnr PNR_UNIT=mbp_xbar``, after the
-first round of timing fixes. The table below gives the results. Slacks are
-the worst over both corners, with the corner in parentheses.
+``make pnr PNR_UNIT=mbp_ctl`` and ``make pnr PNR_UNIT=mbp_xbar``, the
+crossbar after the first round of timing fixes and the controller after
+the register-load change and the split sign selects. The table below gives
+the results. Slacks are the worst over both corners, with the corner in
+parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -277,11 +283,11 @@ the worst over both corners, with the corner in parentheses.
      - 0
      - 0
    * - Worst setup slack
-     - -91.4 ps (WC)
+     - +120.2 ps (WC)
      - +78.6 ps (WC)
      - 0 ps
    * - Worst hold slack
-     - +22.2 ps (BC)
+     - +31.5 ps (BC)
      - +11.1 ps (WC)
      - 0 ps
    * - Maximum slew violations
@@ -289,12 +295,17 @@ the worst over both corners, with the corner in parentheses.
      - 0
      - 0
 
-Every net of both units was routed with no DRC violation, and hold is met
-at both corners. The crossbar meets setup. The controller misses setup by
-91.4 ps at the slow corner, and every register-to-register path of it meets
-(+46.5 ps). Both failing controller paths start at the register-bus read
-data input, which a unit run alone times with the full port budget of the
-block, more strictly than inside the block.
+Every net of both units was routed with no DRC violation, and both units
+meet setup and hold at both corners. The register-bus read data input of
+the controller now reaches only the register file, so the full port budget
+with which a unit run alone times it no longer limits the controller. The
+same controller RTL before the split sign selects gave +41.9 ps of setup
+and +35.7 ps of hold slack.
+
+Hold repair is the last buffering step of global route, and in one
+controller run its buffers on the ITCM address nets, which reach every
+ITCM macro, broke the slew limit. The design is therefore repaired once
+more after global route (``syn/global_route_post.tcl``).
 
 The crossbar has some 5,600 pins. They fit the die only because pins are
 allowed on every routing track (``PLACE_PINS_ARGS`` in ``syn/config.mk``).
@@ -304,8 +315,9 @@ Misses
 
 The following items are not met or were not run.
 
-- Setup at 2.713 ns fails in the netlist timing of ``mbp_ctl``, and after
-  layout in ``mbp_ctl`` (sections Failing Paths and Layout Results).
+- Setup at 2.713 ns fails in the netlist timing of ``mbp_ctl`` on the
+  DTCM load-use forward (section Failing Paths). The controller's layout
+  meets it.
 - Only the controller and the crossbar were run through layout. The ALU
   datapath (62,632 cells) is over 40,000 cells and has no parameter that
   reduces it.
