@@ -52,6 +52,9 @@ module mbp_ctl_chk
     input logic [XLEN-1:0] rs2_value_i,
     input logic [XLEN-1:0] mul_a_i,
     input logic [XLEN-1:0] mul_b_i,
+    input logic            ex_shift_i,
+    input logic [XLEN-1:0] shift_value_i,
+    input logic [     4:0] shift_rs2_i,
 
     // Counters
     input logic retire_i,
@@ -201,6 +204,10 @@ module mbp_ctl_chk
   a_forward_mul :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ex_valid_i && ex_mul_i |-> mul_a_i === rs1_value_i && mul_b_i === rs2_value_i);
+
+  a_forward_shift :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex_valid_i && ex_shift_i |-> shift_value_i === rs1_value_i && shift_rs2_i === rs2_value_i[4:0]);
 
   // ==========================================================================
   // Counters

@@ -97,6 +97,11 @@ module mbp_ctl
   logic     [            1:0][    FWD_W-1:0] fwd_mul_q;
   logic                                      mul_next;
   logic     [            1:0][     XLEN-1:0] mul_operand;
+  logic                                      shift_next;
+  logic     [            1:0][    FWD_W-1:0] fwd_shift_q;
+  logic     [       XLEN-1:0]                shift_value;
+  logic     [    SHAMT_W-1:0]                shift_rs2;
+  logic     [    SHAMT_W-1:0]                shift_amount;
   logic     [            1:0][     XLEN-1:0] ex_operand;
   logic     [            1:0][     XLEN-1:0] operand;
   logic     [       XLEN-1:0]                rs1_value;
@@ -372,6 +377,10 @@ module mbp_ctl
   // multiply, so that its partial products do not load the ALU operands
   assign mul_next = ex_hold ? ex_decoded_q.is_mul : id_decoded.is_mul;
 
+  // The shifter has one as well, because its stages would otherwise put
+  // some 30 loads on every operand bit that a DTCM load forwards into
+  assign shift_next = ex_hold ? is_shift(ex_decoded_q.op) : is_shift(id_decoded.op);
+
   for (genvar s = 0; s < 2; s++) begin : g_forward
     logic [FWD_W-1:0] pick;
 
@@ -385,12 +394,16 @@ module mbp_ctl
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
-        fwd_q[s]     <= FWD_W'(1) << FWD_NONE;
-        fwd_mul_q[s] <= FWD_W'(1) << FWD_NONE;
+        fwd_q[s]       <= FWD_W'(1) << FWD_NONE;
+        fwd_mul_q[s]   <= FWD_W'(1) << FWD_NONE;
+        fwd_shift_q[s] <= FWD_W'(1) << FWD_NONE;
       end else begin
         fwd_q[s] <= pick;
         if (mul_next) begin
           fwd_mul_q[s] <= pick;
+        end
+        if (shift_next) begin
+          fwd_shift_q[s] <= pick;
         end
       end
     end
@@ -407,6 +420,16 @@ module mbp_ctl
   assign rs1_value = operand[0];
   assign rs2_value = operand[1];
 
+  assign shift_value = ({XLEN{fwd_shift_q[0][FWD_NONE]}} & ex_operand[0]) |
+      ({XLEN{fwd_shift_q[0][FWD_MEM]}} & mem_result_q) |
+      ({XLEN{fwd_shift_q[0][FWD_RESULT]}} & wb_result_q) |
+      ({XLEN{fwd_shift_q[0][FWD_LOAD]}} & wb_load_data);
+  assign shift_rs2 = ({SHAMT_W{fwd_shift_q[1][FWD_NONE]}} & ex_operand[1][SHAMT_W-1:0]) |
+      ({SHAMT_W{fwd_shift_q[1][FWD_MEM]}} & mem_result_q[SHAMT_W-1:0]) |
+      ({SHAMT_W{fwd_shift_q[1][FWD_RESULT]}} & wb_result_q[SHAMT_W-1:0]) |
+      ({SHAMT_W{fwd_shift_q[1][FWD_LOAD]}} & wb_load_data[SHAMT_W-1:0]);
+  assign shift_amount = ex_decoded_q.opb_imm ? ex_decoded_q.imm[SHAMT_W-1:0] : shift_rs2;
+
   always_comb begin
     unique case (ex_decoded_q.opa)
       OPA_PC:   alu_a = ex_pc_q;
@@ -422,6 +445,8 @@ module mbp_ctl
       .a_i            (alu_a),
       .b_i            (alu_b),
       .result_o       (alu_result),
+      .shift_value_i  (shift_value),
+      .shift_amount_i (shift_amount),
       .branch_funct3_i(ex_decoded_q.funct3),
       .rs1_i          (rs1_value),
       .rs2_i          (rs2_value),

@@ -11,13 +11,16 @@ module mbp_ctl_alu
     input  logic   [XLEN-1:0] b_i,
     output logic   [XLEN-1:0] result_o,
 
+    // Shift operands, from the shifter's own forward selects
+    input logic [   XLEN-1:0] shift_value_i,
+    input logic [SHAMT_W-1:0] shift_amount_i,
+
     input  logic [     2:0] branch_funct3_i,
     input  logic [XLEN-1:0] rs1_i,
     input  logic [XLEN-1:0] rs2_i,
     output logic            branch_taken_o
 );
 
-  logic [     4:0] shamt;
   logic            shift_left;
   logic            shift_fill;
   logic [XLEN-1:0] shift_in;
@@ -38,19 +41,17 @@ module mbp_ctl_alu
   logic            less_signed;
   logic            less_unsigned;
 
-  assign shamt = b_i[4:0];
-
   // One right shifter serves all three shifts, so each shift amount bit
   // drives one row of muxes. A left shift reverses the word on both sides.
   assign shift_left = (op_i == OP_SLL);
-  assign shift_fill = (op_i == OP_SRA) && a_i[XLEN-1];
+  assign shift_fill = (op_i == OP_SRA) && shift_value_i[XLEN-1];
 
   for (genvar i = 0; i < XLEN; i++) begin : g_reverse
-    assign shift_in[i]  = shift_left ? a_i[XLEN-1-i] : a_i[i];
+    assign shift_in[i]  = shift_left ? shift_value_i[XLEN-1-i] : shift_value_i[i];
     assign shift_out[i] = shift_left ? shifted[XLEN-1-i] : shifted[i];
   end
 
-  assign shifted = XLEN'($unsigned($signed({shift_fill, shift_in}) >>> shamt));
+  assign shifted = XLEN'($unsigned($signed({shift_fill, shift_in}) >>> shift_amount_i));
 
   // One adder for add, subtract and set-less-than. Without a borrow the
   // carry-out is set, and operands of unlike sign compare by the sign of a.

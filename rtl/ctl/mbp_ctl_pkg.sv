@@ -42,6 +42,12 @@ package mbp_ctl_pkg;
     OP_AND  = 4'd9
   } ex_op_e;
 
+  localparam int unsigned SHAMT_W = 5;
+
+  function automatic logic is_shift(input ex_op_e op);
+    is_shift = (op == OP_SLL) || (op == OP_SRL) || (op == OP_SRA);
+  endfunction
+
   typedef enum logic [1:0] {
     OPA_RS1  = 2'd0,
     OPA_PC   = 2'd1,
