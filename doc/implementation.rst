@@ -92,31 +92,31 @@ trigger unit and the top level. Area counts cells and macros.
      - Value
      - Target
    * - Cells, macros included
-     - 150,445
+     - 149,600
      -
    * - Registers (flop bits)
-     - 22,605
+     - 22,613
      -
    * - Macros
      - 152
      -
    * - Area
-     - 93,670 um²
+     - 93,672 um²
      -
    * - Of which macros
      - 73,613 um²
      -
    * - Worst slack, netlist timing
-     - -125.9 ps
+     - +65.3 ps
      - 0 ps
    * - Total negative slack, netlist timing
-     - -658 ps
+     - 0 ps
      - 0 ps
    * - Failing endpoints, netlist timing
-     - 48
+     - 0
      - 0
    * - Worst slack, synthesis estimate of the layout
-     - +65 ps
+     - +55 ps
      - 0 ps
 
 Two slack figures are given. The netlist timing uses ideal clocks and wires
@@ -141,85 +141,85 @@ be counted. The table below gives their figures from the same run.
      - Area (um²)
      - Worst slack (ps)
    * - mbp_ctl
-     - 16,580
-     - 2,448
+     - 16,686
+     - 2,456
      - 24
-     - 31,754.3
-     - -125.9
+     - 31,776.1
+     - 65.3
    * - mbp_vseq
-     - 6,379
+     - 6,373
      - 1,265
      - 0
-     - 850.4
-     - 94.1
+     - 851.3
+     - 153.6
    * - mbp_vlsu
-     - 4,635
+     - 4,631
      - 1,515
      - 0
-     - 705.7
-     - 634.8
+     - 704.1
+     - 636.0
    * - mbp_calu
-     - 62,724
+     - 62,699
      - 6,632
      - 0
-     - 7,936.6
-     - 343.5
+     - 7,929.2
+     - 362.4
    * - mbp_mem
-     - 21,923
+     - 21,803
      - 1,112
      - 128
-     - 46,886.3
-     - 241.9
+     - 46,881.2
+     - 90.7
    * - mbp_xbar
-     - 9,138
+     - 9,113
      - 1,514
      - 0
-     - 1,266.3
-     - 476.1
+     - 1,269.5
+     - 151.2
    * - mbp_dma
-     - 21,428
+     - 21,335
      - 5,941
      - 0
-     - 3,138.4
-     - 380.7
+     - 3,136.0
+     - 517.5
    * - mbp_dma_host
-     - 591
+     - 586
      - 169
      - 0
-     - 85.9
-     - 1,130.5
+     - 85.4
+     - 1,348.0
    * - mbp_dma_mbx
-     - 1,055
+     - 1,065
      - 290
      - 0
-     - 152.7
-     - 1,175.1
+     - 152.8
+     - 1,250.1
    * - mbp_evt
-     - 5,697
+     - 4,967
      - 1,707
      - 0
-     - 859.5
-     - 432.9
+     - 850.5
+     - 688.7
    * - mbp_regdec
-     - 185
+     - 229
      - 6
      - 0
-     - 22.7
-     - 1,672.1
+     - 25.1
+     - 1,905.9
    * - mbp_glb
-     - 39
+     - 41
      - 6
      - 0
-     - 4.5
-     - 1,513.0
+     - 4.6
+     - 1,792.9
 
 A unit's slack is that of the worst path ending in it.
 
-Failing Paths
-=============
+Worst Paths
+===========
 
-The failing paths of the netlist timing are listed below, one for each
-group of registers. Levels count the cells on the path, buffers included.
+No path fails in the netlist timing. The worst controller paths are listed
+below. Levels count the cells on the path, buffers included.
 
 .. list-table::
    :header-rows: 1
@@ -230,31 +230,29 @@ group of registers. Levels count the cells on the path, buffers included.
      - Unit
      - Start and end
      - Cause in the RTL
-   * - -125.9
-     - 42
+   * - +65.3
+     - 48
+     - mbp_ctl
+     - ``u_tcm...u_dtcm.g_macros.sel_q`` to the ITCM macro enable
+     - A DTCM load forwarded into a branch compare redirects the fetch
+   * - +75.9
+     - 49
+     - mbp_ctl
+     - ``u_tcm...u_dtcm.g_macros.sel_q`` to ``u_itcm.g_macros.sel_q``
+     - As above, into the ITCM tile select
+   * - +135.4
+     - 49
      - mbp_ctl
      - ``u_tcm...u_dtcm.g_macros.sel_q`` to ``u_ctl/mem_result_q``
-     - A DTCM load's data passes the tile and byte selects and is forwarded
-       from writeback through the ALU in the same cycle
-   * - -38.8
-     - 35
-     - mbp_ctl
-     - ``u_tcm...u_dtcm.g_macros.sel_q`` to ``u_fetch.if_fault_q``
-     - A DTCM load forwarded into a branch compare redirects the fetch
-   * - -32.2
-     - 35
-     - mbp_ctl
-     - ``u_tcm...u_dtcm.g_macros.sel_q`` to ``u_fetch.if_pc_q``
-     - As above, into the fetch address
+     - A DTCM load forwarded through the ALU
 
-The register-bus load of the previous round no longer appears, because
-its data now goes only to the register file (Interface Specification,
-section Controller timing). Every remaining failing
-path is the DTCM load-use forward that the specification fixes at one
-cycle. Two rounds on it (the register-load change, then separate sign
-selects for bits 15:8 and 31:16 of a loaded byte) moved the worst slack
-from -163.0 ps to -125.9 ps. The synthesis estimate of the same run, which
-buffers the fan-out of the loaded sign and operand bits, gives +65 ps.
+The register-bus load that failed before (-141.1 ps) is gone, because
+register-bus data now goes only to the register file (Interface
+Specification, section Controller timing). The DTCM load-use forward then
+failed at -163.0 ps. Two fixes made it pass: bits 15:8 of a loaded byte
+take a sign select of their own (-125.9 ps), and the shifter takes its
+operands from its own forward selects, so the operand nets no longer drive
+its stages (+65.3 ps).
 
 Layout Results
 ==============
@@ -262,9 +260,9 @@ Layout Results
 The controller and the crossbar were each taken through the full flow by
 ``make pnr PNR_UNIT=mbp_ctl`` and ``make pnr PNR_UNIT=mbp_xbar``, the
 crossbar after the first round of timing fixes and the controller after
-the register-load change and the split sign selects. The table below gives
-the results. Slacks are the worst over both corners, with the corner in
-parentheses.
+the register-load change and the fixes of section Worst Paths. The table
+below gives the results. Slacks are the worst over both corners, with the
+corner in parentheses.
 
 .. list-table::
    :header-rows: 1
@@ -283,11 +281,11 @@ parentheses.
      - 0
      - 0
    * - Worst setup slack
-     - +120.2 ps (WC)
+     - +52.2 ps (WC)
      - +78.6 ps (WC)
      - 0 ps
    * - Worst hold slack
-     - +31.5 ps (BC)
+     - +31.8 ps (BC)
      - +11.1 ps (WC)
      - 0 ps
    * - Maximum slew violations
@@ -298,9 +296,9 @@ parentheses.
 Every net of both units was routed with no DRC violation, and both units
 meet setup and hold at both corners. The register-bus read data input of
 the controller now reaches only the register file, so the full port budget
-with which a unit run alone times it no longer limits the controller. The
-same controller RTL before the split sign selects gave +41.9 ps of setup
-and +35.7 ps of hold slack.
+with which a unit run alone times it no longer limits the controller.
+Layout runs of the last three versions of the controller RTL gave between
++41.9 ps and +120.2 ps of setup slack and at least +31.5 ps of hold slack.
 
 Hold repair is the last buffering step of global route, and in one
 controller run its buffers on the ITCM address nets, which reach every
@@ -315,9 +313,6 @@ Misses
 
 The following items are not met or were not run.
 
-- Setup at 2.713 ns fails in the netlist timing of ``mbp_ctl`` on the
-  DTCM load-use forward (section Failing Paths). The controller's layout
-  meets it.
 - Only the controller and the crossbar were run through layout. The ALU
   datapath (62,632 cells) is over 40,000 cells and has no parameter that
   reduces it.

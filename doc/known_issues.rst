@@ -36,5 +36,3 @@ check and every missed target, each with its reason.
      - They join CI once every unit runs at the top level. ``make coverage`` and ``make formal`` run today. No testbench has cover properties yet, so the test plan's cover points are not measured
    * - Layout covers two units
      - Only ``mbp_ctl`` and ``mbp_xbar`` have been taken through layout. ``mbp_calu`` has more than 40,000 cells and its lane count is fixed in the package, so it cannot yet be laid out at reduced size. No routed netlist has been checked by equivalence, and the synthesized netlist has not been simulated from unknown state
-   * - Controller setup at 2.713 ns not met in the netlist timing
-     - ``make synth`` gives -125.9 ps for ``mbp_ctl`` in the netlist timing, with 48 failing endpoints, and +65 ps in the synthesis estimate of the layout. The worst path is a DTCM load forwarded into the ALU in the cycle its data arrives, which the specification's 1-cycle DTCM load-use penalty requires. ``make pnr PNR_UNIT=mbp_ctl`` meets setup (+120.2 ps) and hold (+31.5 ps) at both corners. The register-bus load path was removed by the 2-cycle register-load penalty, and two rounds of fixes have been made on the DTCM path
