@@ -199,7 +199,7 @@ module mbp_ctl_chk
 
   a_register_load_unused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ex_valid_i |-> !(ex_uses_rs1_i && rs1_regs_load) && !(ex_uses_rs2_i && rs2_regs_load));
+      ex_valid_i && !mem_trap_i |-> !(ex_uses_rs1_i && rs1_regs_load) && !(ex_uses_rs2_i && rs2_regs_load));
 
   a_forward_mul :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

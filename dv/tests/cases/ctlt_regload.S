@@ -223,6 +223,17 @@ irq_between:
         nop
         nop
         nop
+        csrw    mie, s9
+        nop
+        nop
+        .globl  irq_hidden
+irq_hidden:
+        lw      t0, MSG0(s2)
+        addi    t0, a4, 1
+        addi    t1, t0, 1
+        nop
+        nop
+        nop
         csrw    mie, zero
 
         lw      t0, 0(s1)
