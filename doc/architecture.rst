@@ -87,7 +87,11 @@ nothing. Branches resolve in execute. The 32 x 32 multiplier forms partial
 products in execute and sums them in the memory stage. The divider is a
 radix-2 unit that runs a fixed 34 cycles in execute. Traps are taken in the
 memory stage, which is also where the register bus answers, so every
-exception, including a rejected ownership command, is precise.
+exception, including a rejected ownership command, is precise. DTCM load
+data is forwarded into execute in writeback. Register-bus read data is
+only written to the register file there, because its path through the page
+multiplexer leaves no time for the ALU, so a register load costs one cycle
+more than a DTCM load.
 
 Vector instructions are checked in execute and pushed into the cluster
 queue at its end. The queue's full and faulted levels are registered in the
