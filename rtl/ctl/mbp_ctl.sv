@@ -70,6 +70,8 @@ module mbp_ctl
   decoded_t                                  id_decoded;
   logic     [       XLEN-1:0]                id_rs1;
   logic     [       XLEN-1:0]                id_rs2;
+  logic                                      ex_late;
+  logic                                      mem_late;
   logic                                      load_use;
   logic                                      id_hold;
 
@@ -95,6 +97,11 @@ module mbp_ctl
   logic     [            1:0][    FWD_W-1:0] fwd_mul_q;
   logic                                      mul_next;
   logic     [            1:0][     XLEN-1:0] mul_operand;
+  logic                                      shift_next;
+  logic     [            1:0][    FWD_W-1:0] fwd_shift_q;
+  logic     [       XLEN-1:0]                shift_value;
+  logic     [    SHAMT_W-1:0]                shift_rs2;
+  logic     [    SHAMT_W-1:0]                shift_amount;
   logic     [            1:0][     XLEN-1:0] ex_operand;
   logic     [            1:0][     XLEN-1:0] operand;
   logic     [       XLEN-1:0]                rs1_value;
@@ -192,6 +199,7 @@ module mbp_ctl
   logic                                      wb_we_q;
   logic     [       XLEN-1:0]                wb_result_q;
   logic                                      wb_load_q;
+  logic                                      wb_regs_load_q;
   logic     [       XLEN-1:0]                wb_load_data;
   logic     [       XLEN-1:0]                wb_data;
 
@@ -306,10 +314,19 @@ module mbp_ctl
       .wdata_i  (wb_data)
   );
 
-  // Load and multiply results reach EX one cycle late
-  assign load_use = id_valid_q && ex_valid_q && (ex_decoded_q.is_load || ex_decoded_q.is_mul) &&
-      ex_decoded_q.writes_rd && ((id_decoded.uses_rs1 && id_decoded.rs1 == ex_decoded_q.rd) ||
-                             (id_decoded.uses_rs2 && id_decoded.rs2 == ex_decoded_q.rd));
+  // Load and multiply results reach EX one cycle late. Register-bus data
+  // reaches EX only through the register file, so a register load also
+  // holds its user while in MEM, unless the instruction in EX writes the
+  // same register.
+  assign ex_late = ex_valid_q && (ex_decoded_q.is_load || ex_decoded_q.is_mul) && ex_decoded_q.writes_rd;
+  assign mem_late = mem_valid_q && mem_load_q && mem_regs_q && mem_we_q &&
+      !(ex_valid_q && ex_decoded_q.writes_rd && ex_decoded_q.rd == mem_rd_q);
+
+  assign load_use = id_valid_q &&
+      ((ex_late && ((id_decoded.uses_rs1 && id_decoded.rs1 == ex_decoded_q.rd) ||
+                    (id_decoded.uses_rs2 && id_decoded.rs2 == ex_decoded_q.rd))) ||
+       (mem_late && ((id_decoded.uses_rs1 && id_decoded.rs1 == mem_rd_q) ||
+                     (id_decoded.uses_rs2 && id_decoded.rs2 == mem_rd_q))));
 
   assign id_hold = id_valid_q && (ex_hold || load_use);
 
@@ -347,8 +364,9 @@ module mbp_ctl
   // Execute: operands and ALU
   // ==========================================================================
   // Forward selects for the instruction in EX next cycle, from the stages
-  // as they will be then. Load data comes straight off the macros and the
-  // register bus in WB, so it enters the operands at the last AND-OR level.
+  // as they will be then. DTCM load data comes straight off the macros in
+  // WB, so it enters the operands at the last AND-OR level. Register-bus
+  // data is never forwarded. It reaches EX through the register file.
   assign src_next[0] = ex_hold ? ex_decoded_q.rs1 : id_decoded.rs1;
   assign src_next[1] = ex_hold ? ex_decoded_q.rs2 : id_decoded.rs2;
 
@@ -358,6 +376,10 @@ module mbp_ctl
   // The multiplier has its own copy of the selects, loaded only for a
   // multiply, so that its partial products do not load the ALU operands
   assign mul_next = ex_hold ? ex_decoded_q.is_mul : id_decoded.is_mul;
+
+  // The shifter has one as well, because its stages would otherwise put
+  // some 30 loads on every operand bit that a DTCM load forwards into
+  assign shift_next = ex_hold ? is_shift(ex_decoded_q.op) : is_shift(id_decoded.op);
 
   for (genvar s = 0; s < 2; s++) begin : g_forward
     logic [FWD_W-1:0] pick;
@@ -372,12 +394,16 @@ module mbp_ctl
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
-        fwd_q[s]     <= FWD_W'(1) << FWD_NONE;
-        fwd_mul_q[s] <= FWD_W'(1) << FWD_NONE;
+        fwd_q[s]       <= FWD_W'(1) << FWD_NONE;
+        fwd_mul_q[s]   <= FWD_W'(1) << FWD_NONE;
+        fwd_shift_q[s] <= FWD_W'(1) << FWD_NONE;
       end else begin
         fwd_q[s] <= pick;
         if (mul_next) begin
           fwd_mul_q[s] <= pick;
+        end
+        if (shift_next) begin
+          fwd_shift_q[s] <= pick;
         end
       end
     end
@@ -394,6 +420,16 @@ module mbp_ctl
   assign rs1_value = operand[0];
   assign rs2_value = operand[1];
 
+  assign shift_value = ({XLEN{fwd_shift_q[0][FWD_NONE]}} & ex_operand[0]) |
+      ({XLEN{fwd_shift_q[0][FWD_MEM]}} & mem_result_q) |
+      ({XLEN{fwd_shift_q[0][FWD_RESULT]}} & wb_result_q) |
+      ({XLEN{fwd_shift_q[0][FWD_LOAD]}} & wb_load_data);
+  assign shift_rs2 = ({SHAMT_W{fwd_shift_q[1][FWD_NONE]}} & ex_operand[1][SHAMT_W-1:0]) |
+      ({SHAMT_W{fwd_shift_q[1][FWD_MEM]}} & mem_result_q[SHAMT_W-1:0]) |
+      ({SHAMT_W{fwd_shift_q[1][FWD_RESULT]}} & wb_result_q[SHAMT_W-1:0]) |
+      ({SHAMT_W{fwd_shift_q[1][FWD_LOAD]}} & wb_load_data[SHAMT_W-1:0]);
+  assign shift_amount = ex_decoded_q.opb_imm ? ex_decoded_q.imm[SHAMT_W-1:0] : shift_rs2;
+
   always_comb begin
     unique case (ex_decoded_q.opa)
       OPA_PC:   alu_a = ex_pc_q;
@@ -409,6 +445,8 @@ module mbp_ctl
       .a_i            (alu_a),
       .b_i            (alu_b),
       .result_o       (alu_result),
+      .shift_value_i  (shift_value),
+      .shift_amount_i (shift_amount),
       .branch_funct3_i(ex_decoded_q.funct3),
       .rs1_i          (rs1_value),
       .rs2_i          (rs2_value),
@@ -466,7 +504,6 @@ module mbp_ctl
       .mem_funct3_i   (mem_funct3_q),
       .mem_offset_i   (mem_addr_q[1:0]),
       .wb_dtcm_rdata_i(dtcm_rdata),
-      .wb_regs_rdata_i(regbus.rdata),
       .wb_load_data_o (wb_load_data)
   );
 
@@ -706,15 +743,25 @@ module mbp_ctl
   end
 
   always_ff @(posedge clk_i) begin
-    wb_pc_q     <= mem_pc_q;
-    wb_instr_q  <= mem_instr_q;
-    wb_rd_q     <= mem_rd_q;
-    wb_we_q     <= mem_we_q;
-    wb_result_q <= mem_mul_q ? mul_product : mem_result_q;
-    wb_load_q   <= mem_load_q;
+    wb_pc_q        <= mem_pc_q;
+    wb_instr_q     <= mem_instr_q;
+    wb_rd_q        <= mem_rd_q;
+    wb_we_q        <= mem_we_q;
+    wb_result_q    <= mem_mul_q ? mul_product : mem_result_q;
+    wb_load_q      <= mem_load_q;
+    wb_regs_load_q <= mem_load_q && mem_regs_q;
   end
 
-  assign wb_data  = wb_load_q ? wb_load_data : wb_result_q;
+  // Register-bus data goes only to the register file and its write-through
+  always_comb begin
+    if (wb_regs_load_q) begin
+      wb_data = regbus.rdata;
+    end else if (wb_load_q) begin
+      wb_data = wb_load_data;
+    end else begin
+      wb_data = wb_result_q;
+    end
+  end
 
   // ==========================================================================
   // WFI wait and jobs
