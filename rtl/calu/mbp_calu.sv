@@ -315,11 +315,13 @@ module mbp_calu
   // Enables and clears are registered per accumulator one cycle ahead,
   // because a single flag would fan out to every accumulator bit. The dump
   // reads the accumulators one cycle after their last update and clears them
-  // in the same cycle, merged with any update of the next step.
+  // in the same cycle, merged with any update of the next step. A reset holds
+  // every clear, so the accumulators are zero by the first cycle after it
+  // without a reset on each accumulator bit.
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       acc_enable_q <= '0;
-      acc_clear_q  <= '0;
+      acc_clear_q  <= '1;
     end else begin
       for (int unsigned l = 0; l < LANES; l++) begin
         for (int unsigned j = 0; j < ALU_ACCS; j++) begin
@@ -385,7 +387,7 @@ module mbp_calu
     end
   end
 
-  // Accumulators are datapath state and are cleared only by CLR and dumps
+  // Accumulators are cleared by reset through the clears, by CLR and by dumps
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < LANES; l++) begin
       for (int unsigned j = 0; j < ALU_ACCS; j++) begin
