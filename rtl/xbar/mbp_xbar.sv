@@ -101,15 +101,16 @@ module mbp_xbar
   logic   [NUM_BANKS-1:0][2:0] bank_count;
 
   mbp_xbar_regs u_regs (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .core_rst_i  (core_rst_i),
-      .regbus      (regbus),
-      .step_valid_i(bank_req),
-      .step_write_i(bank_write),
-      .step_count_i(bank_count),
-      .owner_o     (owner),
-      .pending_o   (own.pending)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .core_rst_i     (core_rst_i),
+      .regbus         (regbus),
+      .step_valid_i   (bank_req),
+      .step_write_i   (bank_write),
+      .step_count_i   (bank_count),
+      .owner_o        (owner),
+      .pending_o      (own.pending),
+      .pending_owner_o(own.pending_owner)
   );
 
   assign own.owner = owner;

@@ -14,7 +14,8 @@ module mbp_xbar_regs
     input  logic               [NUM_BANKS-1:0]      step_write_i,
     input  logic               [NUM_BANKS-1:0][2:0] step_count_i,
     output owner_e             [NUM_BANKS-1:0]      owner_o,
-    output logic               [NUM_BANKS-1:0]      pending_o
+    output logic               [NUM_BANKS-1:0]      pending_o,
+    output owner_e                                  pending_owner_o
 );
 
   // ==========================================================================
@@ -119,6 +120,7 @@ module mbp_xbar_regs
   end
 
   assign owner_o = owner_q;
+  assign pending_owner_o = pend_owner_q;
 
   // ==========================================================================
   // Bank sample counters
