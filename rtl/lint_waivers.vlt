@@ -12,7 +12,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mbp_pkg.sv"
 // The 2048x39 macro is used 32 bits wide, so its upper seven read bits are left open
 lint_off -rule UNUSEDSIGNAL -file "*rtl/common/mbp_ram_sp.sv" -match "*wide_rdata*"
 
-// The antenna inputs feed the front end, which is not built yet
+// The build without the front end leaves the antenna inputs open
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/mbp_top.sv" -match "*s_axis_ant*"
 
 // The controller paces its pushes by full alone, so started is read only by
@@ -22,9 +22,12 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mbp_vq_if.sv" -match "*'started'*"
 // Job entries are word addresses, so entry bits 1:0 are ignored
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mbp_job_if.sv" -match "*'entry'*"
 
-// The pending and per-owner refusal outputs serve the front end, which is not
-// built yet
+// Only the front end reads the change in flight, so the build without it
+// leaves pending and pending_owner open
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mbp_own_if.sv" -match "*'pending'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mbp_own_if.sv" -match "*'pending_owner'*"
+
+// The per-owner refusal pulses are read only by the bound checkers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mbp_own_if.sv" -match "*'refused'*"
 
 // The code generator, which consumes advance and count, is not built yet

@@ -7,6 +7,7 @@ rtl/dma/mbp_dma_pkg.sv
 rtl/evt/mbp_evt_pkg.sv
 rtl/vseq/mbp_vseq_pkg.sv
 rtl/xbar/mbp_xbar_pkg.sv
+rtl/dfe/mbp_dfe_pkg.sv
 rtl/if/mbp_bank_if.sv
 rtl/if/mbp_code_if.sv
 rtl/if/mbp_evt_if.sv
@@ -46,6 +47,11 @@ rtl/dma/mbp_dma_plan.sv
 rtl/dma/mbp_dma_rd.sv
 rtl/dma/mbp_dma_regs.sv
 rtl/dma/mbp_dma_wr.sv
+rtl/dfe/mbp_dfe.sv
+rtl/dfe/mbp_dfe_chan.sv
+rtl/dfe/mbp_dfe_fifo.sv
+rtl/dfe/mbp_dfe_fir.sv
+rtl/dfe/mbp_dfe_regs.sv
 rtl/evt/mbp_evt.sv
 rtl/evt/mbp_evt_irq.sv
 rtl/evt/mbp_evt_trig.sv

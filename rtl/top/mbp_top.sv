@@ -118,6 +118,7 @@ module mbp_top
     page_present[PAGE_XBAR] = 1'b1;
     page_present[PAGE_DMA]  = 1'b1;
     page_present[PAGE_VALU] = 1'b1;
+    page_present[PAGE_DFE]  = HAS_DFE;
     page_present[PAGE_MBX]  = 1'b1;
   end
 
@@ -157,7 +158,7 @@ module mbp_top
 
   // Absent pages
   for (genvar p = 0; p < NUM_PAGES; p++) begin : g_absent
-    if ((p == PAGE_VMAC) || (p == PAGE_CGEN) || (p == PAGE_DFE)) begin : g_tie
+    if ((p == PAGE_VMAC) || (p == PAGE_CGEN)) begin : g_tie
       assign page_bus[p].err   = 1'b0;
       assign page_bus[p].rdata = '0;
     end
@@ -252,8 +253,8 @@ module mbp_top
 
   // Ports of units that are not built stay idle
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_idle_port
-    if ((p == PORT_MAC_A) || (p == PORT_MAC_B) || (p == PORT_MAC_S) || (p == PORT_FE0) ||
-        (p == PORT_FE1)) begin : g_tie
+    if ((p == PORT_MAC_A) || (p == PORT_MAC_B) || (p == PORT_MAC_S) ||
+        (!HAS_DFE && ((p == PORT_FE0) || (p == PORT_FE1)))) begin : g_tie
       assign port_bus[p].req   = 1'b0;
       assign port_bus[p].open  = 1'b0;
       assign port_bus[p].write = 1'b0;
@@ -386,14 +387,39 @@ module mbp_top
   // ==========================================================================
   mbp_evt_if samples ();
 
-  // The front end is not built yet: the antenna inputs refuse every beat and
-  // no sample is stored, so no trigger fires
-  assign s_axis_ant0_tready_o = 1'b0;
-  assign s_axis_ant1_tready_o = 1'b0;
-  assign samples.stored       = '0;
-  assign samples.index        = '0;
-  assign samples.next_index   = '0;
-  assign samples.running      = '0;
+  logic fe0_irq_overrun;
+  logic fe1_irq_overrun;
+
+  if (HAS_DFE) begin : g_dfe
+    mbp_dfe u_dfe (
+        .clk_i               (clk_i),
+        .rst_ni              (rst_ni),
+        .regbus              (page_bus[PAGE_DFE]),
+        .own                 (own),
+        .port0               (port_bus[PORT_FE0]),
+        .port1               (port_bus[PORT_FE1]),
+        .evt                 (samples),
+        .s_axis_ant0_tdata_i (s_axis_ant0_tdata_i),
+        .s_axis_ant0_tvalid_i(s_axis_ant0_tvalid_i),
+        .s_axis_ant0_tready_o(s_axis_ant0_tready_o),
+        .s_axis_ant1_tdata_i (s_axis_ant1_tdata_i),
+        .s_axis_ant1_tvalid_i(s_axis_ant1_tvalid_i),
+        .s_axis_ant1_tready_o(s_axis_ant1_tready_o),
+        .irq_ovr0_o          (fe0_irq_overrun),
+        .irq_ovr1_o          (fe1_irq_overrun)
+    );
+  end else begin : g_no_dfe
+    assign page_bus[PAGE_DFE].err   = 1'b0;
+    assign page_bus[PAGE_DFE].rdata = '0;
+    assign s_axis_ant0_tready_o     = 1'b0;
+    assign s_axis_ant1_tready_o     = 1'b0;
+    assign samples.stored           = '0;
+    assign samples.index            = '0;
+    assign samples.next_index       = '0;
+    assign samples.running          = '0;
+    assign fe0_irq_overrun          = 1'b0;
+    assign fe1_irq_overrun          = 1'b0;
+  end
 
   // ==========================================================================
   // Triggers and interrupts
@@ -405,6 +431,8 @@ module mbp_top
     irq.set[IRQ_ALU_FAULT] = alu_irq_fault;
     irq.set[IRQ_DMA_DONE]  = dma_irq_done;
     irq.set[IRQ_DMA_ERROR] = dma_irq_error;
+    irq.set[IRQ_FE0_OVR]   = fe0_irq_overrun;
+    irq.set[IRQ_FE1_OVR]   = fe1_irq_overrun;
     irq.set[IRQ_H2C_BELL]  = mbx_irq_h2c;
     irq.set[IRQ_C2H_BELL]  = mbx_irq_c2h;
   end

@@ -1,0 +1,279 @@
+// ============================================================================
+// mbp_dfe_chan.sv  Front-end channel: FIFOs, filter, counter, buffer writer
+// ============================================================================
+
+module mbp_dfe_chan
+  import mbp_pkg::*;
+  import mbp_dfe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Configuration and counter preset
+    input  dfe_cfg_t             cfg_i,
+    input  coef_set_t            coefs_i,
+    input  logic                 count_lo_we_i,
+    input  logic                 count_hi_we_i,
+    input  logic      [XLEN-1:0] count_wdata_i,
+    output index_t               count_o,
+
+    // Antenna input
+    input  logic [SAMPLE_W-1:0] tdata_i,
+    input  logic                tvalid_i,
+    output logic                tready_o,
+
+    // Buffer writes
+    mbp_own_if.user  own,
+    mbp_bank_if.port port,
+
+    // Trigger unit
+    output logic   stored_o,
+    output index_t stored_index_o,
+    output index_t next_index_o,
+    output logic   running_o,
+
+    // Overruns
+    output logic   overrun_o,
+    output index_t lost_index_o
+);
+
+  localparam logic [STRIDE_W-1:0] UNIT_STRIDE = STRIDE_W'(1);
+  localparam logic [2:0] ONE_SAMPLE = 3'd1;
+
+  logic clear;
+
+  assign clear     = cfg_i.reset;
+  assign running_o = cfg_i.enable && !cfg_i.reset;
+  assign tready_o  = rst_ni && running_o;
+
+  // ==========================================================================
+  // Input FIFO
+  // ==========================================================================
+  logic                  beat;
+  logic                  in_push;
+  logic                  in_pop;
+  logic                  in_empty;
+  logic                  in_full;
+  dfe_in_t               in_entry;
+  dfe_in_t               in_head;
+  logic                  in_lost;
+  logic    [PHASE_W-1:0] phase_q;
+  logic    [PHASE_W-1:0] phase_mask;
+  index_t                accept_count_q;
+
+  assign beat               = tvalid_i && tready_o;
+  assign in_push            = beat && !in_full;
+  assign in_lost            = beat && in_full;
+  assign phase_mask         = PHASE_W'((1 << cfg_i.decim_log2) - 1);
+
+  assign in_entry.completes = phase_q == '0;
+  assign in_entry.data      = tdata_i;
+
+  mbp_dfe_fifo #(
+      .WIDTH($bits(dfe_in_t)),
+      .DEPTH(IN_DEPTH)
+  ) u_in_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear),
+      .push_i (in_push),
+      .data_i (in_entry),
+      .pop_i  (in_pop),
+      .data_o (in_head),
+      .empty_o(in_empty),
+      .full_o (in_full)
+  );
+
+  // Decimation phase and output count of the accepted inputs. A lost beat is
+  // charged to the first output completed after it.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      phase_q        <= '0;
+      accept_count_q <= count_o;
+    end else if (in_push) begin
+      phase_q <= (phase_q + 1'b1) & phase_mask;
+      if (in_entry.completes) begin
+        accept_count_q <= accept_count_q + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Filter
+  // ==========================================================================
+  logic                  fir_busy;
+  logic                  fir_start;
+  logic                  fir_valid;
+  logic   [SAMPLE_W-1:0] fir_result;
+  index_t                count_q;
+
+  assign in_pop    = !in_empty && !fir_busy;
+  assign fir_start = in_pop && in_head.completes;
+
+  mbp_dfe_fir u_fir (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear),
+      .shift_i (in_pop),
+      .start_i (fir_start),
+      .sample_i(in_head.data),
+      .taps_i  (cfg_i.taps),
+      .coefs_i (coefs_i),
+      .busy_o  (fir_busy),
+      .valid_o (fir_valid),
+      .result_o(fir_result)
+  );
+
+  // Sample counter, the index of the next output that the filter completes
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      count_q <= '0;
+    end else if (clear) begin
+      if (count_lo_we_i) begin
+        count_q[INDEX_LO_W-1:0] <= count_wdata_i;
+      end
+      if (count_hi_we_i) begin
+        count_q[SAMPLE_INDEX_W-1:INDEX_LO_W] <= count_wdata_i[INDEX_HI_W-1:0];
+      end
+    end else if (fir_start) begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  assign count_o = count_q;
+
+  // ==========================================================================
+  // Buffer address of the arriving output
+  // ==========================================================================
+
+  // front_q is the index of the oldest output in the filter pipeline, and of
+  // the next one to be completed when the pipeline is empty
+  index_t                  front_q;
+  dfe_out_t                arrival;
+  logic     [OFFSET_W-1:0] seg_mask;
+  logic     [2**SEG_W-1:0] front_low;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      front_q <= count_o;
+    end else if (fir_valid) begin
+      front_q <= front_q + 1'b1;
+    end
+  end
+
+  assign seg_mask  = OFFSET_W'((1 << cfg_i.seg_log2) - 1);
+  assign front_low = front_q[2**SEG_W-1:0];
+
+  always_comb begin
+    arrival.index  = front_q;
+    arrival.bank   = front_low[cfg_i.seg_log2] ? cfg_i.second_bank : cfg_i.first_bank;
+    arrival.offset = cfg_i.base + (front_q[OFFSET_W-1:0] & seg_mask);
+    arrival.data   = fir_result;
+  end
+
+  // ==========================================================================
+  // Output FIFO and buffer writer
+  // ==========================================================================
+
+  // A step is presented only when FE holds the bank in the entry cycle, which
+  // is the next one, so a change in flight is taken into account
+  logic     out_push;
+  logic     out_pop;
+  logic     out_empty;
+  logic     out_full;
+  dfe_out_t out_head;
+  dfe_out_t candidate;
+  logic     candidate_valid;
+  logic     fe_holds;
+  logic     present;
+  logic     out_lost;
+
+  assign out_lost = fir_valid && out_full;
+  assign candidate = out_empty ? arrival : out_head;
+  assign candidate_valid = !out_empty || fir_valid;
+  assign fe_holds        = own.pending[candidate.bank] ? (own.pending_owner == OWNER_FE)
+                                                       : (own.owner[candidate.bank] == OWNER_FE);
+  assign present = candidate_valid && fe_holds;
+  assign out_pop = present && !out_empty;
+  assign out_push = fir_valid && !out_full && !(present && out_empty);
+
+  mbp_dfe_fifo #(
+      .WIDTH($bits(dfe_out_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_out_fifo (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear),
+      .push_i (out_push),
+      .data_i (arrival),
+      .pop_i  (out_pop),
+      .data_o (out_head),
+      .empty_o(out_empty),
+      .full_o (out_full)
+  );
+
+  always_comb begin
+    port.req         = present;
+    port.open        = 1'b1;
+    port.write       = 1'b1;
+    port.bank        = candidate.bank;
+    port.desc        = '0;
+    port.desc.offset = candidate.offset;
+    port.desc.stride = UNIT_STRIDE;
+    port.desc.mode   = AMODE_LINEAR;
+    port.count       = ONE_SAMPLE;
+    port.wdata       = '0;
+    port.wdata[0]    = candidate.data;
+  end
+
+  // ==========================================================================
+  // Trigger reports
+  // ==========================================================================
+  logic   stored_q;
+  index_t stored_index_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stored_q <= 1'b0;
+    end else begin
+      stored_q <= present;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (present) begin
+      stored_index_q <= candidate.index;
+    end
+  end
+
+  assign stored_o       = stored_q;
+  assign stored_index_o = stored_index_q;
+  assign next_index_o   = stored_q ? stored_index_q : out_empty ? front_q : out_head.index;
+
+  // ==========================================================================
+  // Overruns
+  // ==========================================================================
+
+  // An output is ready one cycle after it arrives here, so its loss is
+  // reported then. It is older than any input lost in the same cycle.
+  logic   out_lost_q;
+  index_t out_lost_index_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear) begin
+      out_lost_q <= 1'b0;
+    end else begin
+      out_lost_q <= out_lost;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_lost) begin
+      out_lost_index_q <= front_q;
+    end
+  end
+
+  assign overrun_o    = out_lost_q || in_lost;
+  assign lost_index_o = out_lost_q ? out_lost_index_q : accept_count_q;
+
+endmodule
