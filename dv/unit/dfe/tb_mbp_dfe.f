@@ -1,0 +1,9 @@
+--timescale 1ns/1ps
+rtl/pkg/mbp_pkg.sv
+rtl/dfe/mbp_dfe_pkg.sv
+rtl/if/mbp_bank_if.sv
+rtl/if/mbp_own_if.sv
+rtl/dfe/mbp_dfe_fifo.sv
+rtl/dfe/mbp_dfe_fir.sv
+rtl/dfe/mbp_dfe_chan.sv
+dv/unit/dfe/tb_mbp_dfe.sv

@@ -1,0 +1,275 @@
+// ============================================================================
+// tb_mbp_dfe.sv  Front-end channel testbench against a direct-form filter
+// ============================================================================
+
+module tb_mbp_dfe;
+  import mbp_pkg::*;
+  import mbp_dfe_pkg::*;
+
+  localparam int unsigned MAX_INPUTS = 4096;
+  localparam int unsigned LATENCY = 11;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = !clk;
+
+  // ==========================================================================
+  // Channel under test
+  // ==========================================================================
+  dfe_cfg_t                 cfg;
+  coef_set_t                coefs;
+  logic                     count_lo_we;
+  logic                     count_hi_we;
+  logic      [    XLEN-1:0] count_wdata;
+  index_t                   count;
+  logic      [SAMPLE_W-1:0] tdata;
+  logic                     tvalid;
+  logic                     tready;
+  logic                     stored;
+  index_t                   stored_index;
+  index_t                   next_index;
+  logic                     running;
+  logic                     overrun;
+  index_t                   lost_index;
+
+  mbp_own_if own ();
+  mbp_bank_if port ();
+
+  assign own.pending       = '0;
+  assign own.pending_owner = OWNER_NONE;
+  assign own.refused       = '0;
+  assign port.rvalid       = 1'b0;
+  assign port.rcount       = '0;
+  assign port.rdata        = '0;
+  assign port.refused      = 1'b0;
+
+  mbp_dfe_chan u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .coefs_i       (coefs),
+      .count_lo_we_i (count_lo_we),
+      .count_hi_we_i (count_hi_we),
+      .count_wdata_i (count_wdata),
+      .count_o       (count),
+      .tdata_i       (tdata),
+      .tvalid_i      (tvalid),
+      .tready_o      (tready),
+      .own           (own),
+      .port          (port),
+      .stored_o      (stored),
+      .stored_index_o(stored_index),
+      .next_index_o  (next_index),
+      .running_o     (running),
+      .overrun_o     (overrun),
+      .lost_index_o  (lost_index)
+  );
+
+  // ==========================================================================
+  // Reference
+  // ==========================================================================
+  int unsigned                error_count;
+  int unsigned                checked;
+  longint                     cycle;
+  logic        [SAMPLE_W-1:0] inputs        [MAX_INPUTS];
+  longint                     beat_cycle    [MAX_INPUTS];
+  int unsigned                input_count;
+  int unsigned                output_count;
+  longint                     filter_free;
+  longint                     last_present;
+  longint                     expect_present[MAX_INPUTS];
+  index_t                     first_index;
+
+  function automatic logic [IQ_W-1:0] reference_part(input int unsigned k, input bit upper);
+    longint sum;
+    longint floor_part;
+    longint remainder;
+    int unsigned taps;
+    int unsigned decim;
+    taps  = cfg.taps;
+    decim = 1 << cfg.decim_log2;
+    sum   = 0;
+    for (int t = 0; t < taps; t++) begin
+      int coef_index;
+      int j;
+      logic signed [IQ_W-1:0] part;
+      logic signed [FIR_COEF_W-1:0] coef;
+      coef_index = (t < (taps + 1) / 2) ? t : taps - 1 - t;
+      coef = coefs[coef_index];
+      j = k * decim - t;
+      if (j >= 0) begin
+        part = upper ? inputs[j][SAMPLE_W-1-:IQ_W] : inputs[j][IQ_W-1:0];
+        sum += longint'(coef) * longint'(part);
+      end
+    end
+    floor_part = sum >>> FRAC_W;
+    remainder  = sum - (floor_part <<< FRAC_W);
+    if (remainder > (1 << (FRAC_W - 1)) || (remainder == (1 << (FRAC_W - 1)) && floor_part[0])) begin
+      floor_part++;
+    end
+    if (floor_part > 32767) floor_part = 32767;
+    if (floor_part < -32768) floor_part = -32768;
+    return floor_part[IQ_W-1:0];
+  endfunction
+
+  task automatic fail(input string message);
+    error_count++;
+    if (error_count < 20) $display("ERROR at cycle %0d: %s", cycle, message);
+  endtask
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+    end else begin
+      cycle <= cycle + 1;
+    end
+  end
+
+  // Accepted beats and the filter's take cycles
+  always @(posedge clk) begin
+    if (rst_n && tvalid && tready) begin
+      longint take;
+      int unsigned decim;
+      decim = 1 << cfg.decim_log2;
+      inputs[input_count] = tdata;
+      beat_cycle[input_count] = cycle;
+      take = (cycle + 1 > filter_free) ? cycle + 1 : filter_free;
+      if (input_count % decim == 0) begin
+        filter_free = take + 6;
+        expect_present[input_count/decim] = take + LATENCY - 1;
+      end else begin
+        filter_free = take + 1;
+      end
+      input_count++;
+    end
+  end
+
+  // Buffer writes
+  always @(posedge clk) begin
+    if (rst_n && port.req) begin
+      int unsigned k;
+      logic [SAMPLE_W-1:0] expected;
+      index_t index;
+      int unsigned seg_len;
+      longint due;
+      k = output_count;
+      index = first_index + index_t'(k);
+      seg_len = 1 << cfg.seg_log2;
+      expected = {reference_part(k, 1'b1), reference_part(k, 1'b0)};
+      due = (expect_present[k] > last_present + 1) ? expect_present[k] : last_present + 1;
+      if (port.wdata[0] !== expected) begin
+        fail($sformatf("output %0d data %h, expected %h", k, port.wdata[0], expected));
+      end
+      if (cycle != due) begin
+        fail($sformatf("output %0d presented in cycle %0d, expected %0d", k, cycle, due));
+      end
+      if (port.bank != (index[cfg.seg_log2] ? cfg.second_bank : cfg.first_bank)) begin
+        fail($sformatf("output %0d bank %0d", k, port.bank));
+      end
+      if (port.desc.offset != OFFSET_W'(cfg.base + (index % seg_len))) begin
+        fail($sformatf("output %0d offset %0d", k, port.desc.offset));
+      end
+      if (!port.open || !port.write || port.count != 3'd1) begin
+        fail($sformatf("output %0d is not a one-sample opening write", k));
+      end
+      last_present = cycle;
+      output_count++;
+      checked++;
+    end
+    if (rst_n && stored && stored_index != next_index) begin
+      fail("next index differs from the stored index");
+    end
+    if (rst_n && overrun) begin
+      fail("unexpected overrun");
+    end
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+  task automatic run_case(input int unsigned taps, input int unsigned decim_log2,
+                          input int unsigned outputs, input int unsigned gap_max,
+                          input bit full_scale, input int unsigned burst = 1);
+    cfg.reset  = 1'b1;
+    cfg.enable = 1'b0;
+    repeat (20) @(posedge clk);
+    cfg.taps = TAPS_W'(taps);
+    cfg.decim_log2 = DECIM_W'(decim_log2);
+    cfg.first_bank = BANK_W'($urandom_range(0, 7));
+    cfg.second_bank = BANK_W'($urandom_range(0, 7));
+    cfg.seg_log2 = SEG_W'($urandom_range(6, 12));
+    cfg.base = OFFSET_W'($urandom_range(0, 4095)) & ~((OFFSET_W'(1) << cfg.seg_log2) - 1'b1);
+    for (int c = 0; c < NUM_COEFS; c++) begin
+      coefs[c] = full_scale ? FIR_COEF_W'($urandom()) : FIR_COEF_W'($urandom_range(0, 4095) - 2048);
+    end
+    first_index = {$urandom(), $urandom()};
+    first_index = index_t'(first_index);
+    count_wdata = first_index[31:0];
+    count_lo_we = 1'b1;
+    @(posedge clk);
+    count_lo_we = 1'b0;
+    count_wdata = 32'(first_index[SAMPLE_INDEX_W-1:32]);
+    count_hi_we = 1'b1;
+    @(posedge clk);
+    count_hi_we = 1'b0;
+    input_count = 0;
+    output_count = 0;
+    filter_free = 0;
+    last_present = 0;
+    cfg.reset = 1'b0;
+    cfg.enable = 1'b1;
+    while (input_count < outputs << decim_log2) begin
+      repeat (burst) begin
+        tdata  = $urandom();
+        tvalid = 1'b1;
+        @(posedge clk);
+      end
+      tvalid = 1'b0;
+      repeat ($urandom_range(5, gap_max) * burst) @(posedge clk);
+    end
+    repeat (40) @(posedge clk);
+    if (output_count != outputs) begin
+      fail($sformatf("%0d outputs written, expected %0d", output_count, outputs));
+    end
+    if (count != first_index + index_t'(outputs)) begin
+      fail("sample counter");
+    end
+  endtask
+
+  initial begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      own.owner[b] = OWNER_FE;
+    end
+    error_count = 0;
+    checked = 0;
+    cfg = '0;
+    cfg.reset = 1'b1;
+    coefs = '0;
+    count_lo_we = 1'b0;
+    count_hi_we = 1'b0;
+    count_wdata = '0;
+    tvalid = 1'b0;
+    tdata = '0;
+    rst_n = 1'b0;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    run_case(32, 0, 200, 8, 1'b0);
+    run_case(31, 0, 200, 8, 1'b1);
+    run_case(64, 1, 200, 8, 1'b0);
+    run_case(63, 2, 100, 8, 1'b1);
+    run_case(64, 3, 60, 8, 1'b1);
+    run_case(1, 0, 50, 8, 1'b1);
+    run_case(7, 1, 100, 12, 1'b0);
+    run_case(32, 0, 90, 8, 1'b0, 3);
+    run_case(64, 1, 90, 8, 1'b1, 4);
+    if (error_count == 0 && checked > 0) begin
+      $display("TEST PASSED (%0d outputs)", checked);
+    end else begin
+      $display("TEST FAILED: %0d errors", error_count);
+    end
+    $finish;
+  end
+
+endmodule
