@@ -60,6 +60,7 @@ module mbp_dfe_chan
   logic    [PHASE_W-1:0] phase_q;
   logic    [PHASE_W-1:0] phase_mask;
   index_t                accept_count_q;
+  index_t                count_next;
 
   assign beat               = tvalid_i && tready_o;
   assign in_push            = beat && !in_full;
@@ -89,7 +90,7 @@ module mbp_dfe_chan
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
       phase_q        <= '0;
-      accept_count_q <= count_o;
+      accept_count_q <= count_next;
     end else if (in_push) begin
       phase_q <= (phase_q + 1'b1) & phase_mask;
       if (in_entry.completes) begin
@@ -124,19 +125,28 @@ module mbp_dfe_chan
       .result_o(fir_result)
   );
 
-  // Sample counter, the index of the next output that the filter completes
+  // Sample counter, the index of the next output that the filter completes.
+  // The other counters follow its next value in reset, so a preset written in
+  // the last cycle of the reset still counts.
+  always_comb begin
+    count_next = count_q;
+    if (clear) begin
+      if (count_lo_we_i) begin
+        count_next[INDEX_LO_W-1:0] = count_wdata_i;
+      end
+      if (count_hi_we_i) begin
+        count_next[SAMPLE_INDEX_W-1:INDEX_LO_W] = count_wdata_i[INDEX_HI_W-1:0];
+      end
+    end else if (fir_start) begin
+      count_next = count_q + 1'b1;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       count_q <= '0;
-    end else if (clear) begin
-      if (count_lo_we_i) begin
-        count_q[INDEX_LO_W-1:0] <= count_wdata_i;
-      end
-      if (count_hi_we_i) begin
-        count_q[SAMPLE_INDEX_W-1:INDEX_LO_W] <= count_wdata_i[INDEX_HI_W-1:0];
-      end
-    end else if (fir_start) begin
-      count_q <= count_q + 1'b1;
+    end else begin
+      count_q <= count_next;
     end
   end
 
@@ -155,7 +165,7 @@ module mbp_dfe_chan
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear) begin
-      front_q <= count_o;
+      front_q <= count_next;
     end else if (fir_valid) begin
       front_q <= front_q + 1'b1;
     end
