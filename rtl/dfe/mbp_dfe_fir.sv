@@ -178,20 +178,32 @@ module mbp_dfe_fir
   end
 
   // ==========================================================================
-  // Multipliers
+  // Multipliers, split at bit LOW_W of the pre-added operand
   // ==========================================================================
-  logic  [FIR_MULTS-1:0] b_valid_q;
-  logic                  b_active_q;
-  logic                  b_first_q;
-  logic                  b_last_q;
-  prod_t [FIR_MULTS-1:0] prod_i_q;
-  prod_t [FIR_MULTS-1:0] prod_q_q;
+  localparam int unsigned LOW_W = 9;
+  localparam int unsigned HIGH_W = PRE_W - LOW_W;
+  localparam int unsigned LOW_PROD_W = FIR_COEF_W + LOW_W + 1;
+  localparam int unsigned HIGH_PROD_W = FIR_COEF_W + HIGH_W;
+
+  typedef logic signed [LOW_PROD_W-1:0] low_prod_t;
+  typedef logic signed [HIGH_PROD_W-1:0] high_prod_t;
+
+  logic       [FIR_MULTS-1:0] b_valid_q;
+  logic                       b_active_q;
+  logic                       b_first_q;
+  logic                       b_last_q;
+  low_prod_t  [FIR_MULTS-1:0] low_i_q;
+  low_prod_t  [FIR_MULTS-1:0] low_q_q;
+  high_prod_t [FIR_MULTS-1:0] high_i_q;
+  high_prod_t [FIR_MULTS-1:0] high_q_q;
 
   for (genvar m = 0; m < FIR_MULTS; m++) begin : g_mult
     always_ff @(posedge clk_i) begin
       if (a_valid_q[m]) begin
-        prod_i_q[m] <= $signed(coef_q[m]) * pre_i_q[m];
-        prod_q_q[m] <= $signed(coef_q[m]) * pre_q_q[m];
+        low_i_q[m]  <= $signed(coef_q[m]) * $signed({1'b0, pre_i_q[m][LOW_W-1:0]});
+        low_q_q[m]  <= $signed(coef_q[m]) * $signed({1'b0, pre_q_q[m][LOW_W-1:0]});
+        high_i_q[m] <= $signed(coef_q[m]) * $signed(pre_i_q[m][PRE_W-1:LOW_W]);
+        high_q_q[m] <= $signed(coef_q[m]) * $signed(pre_q_q[m][PRE_W-1:LOW_W]);
       end
     end
   end
@@ -211,67 +223,124 @@ module mbp_dfe_fir
   end
 
   // ==========================================================================
-  // Accumulators, two products each per slot
+  // Products
   // ==========================================================================
-  acc_t [NUM_ACCS-1:0] acc_i_q;
-  acc_t [NUM_ACCS-1:0] acc_q_q;
-  logic                c_last_q;
+  logic  [FIR_MULTS-1:0] c_valid_q;
+  logic                  c_active_q;
+  logic                  c_first_q;
+  logic                  c_last_q;
+  prod_t [FIR_MULTS-1:0] prod_i_q;
+  prod_t [FIR_MULTS-1:0] prod_q_q;
 
-  for (genvar j = 0; j < NUM_ACCS; j++) begin : g_acc
-    acc_t term_i [2];
-    acc_t term_q [2];
-    acc_t base_i;
-    acc_t base_q;
-
-    for (genvar k = 0; k < 2; k++) begin : g_term
-      assign term_i[k] = b_valid_q[2*j+k] ? acc_t'(prod_i_q[2*j+k]) : '0;
-      assign term_q[k] = b_valid_q[2*j+k] ? acc_t'(prod_q_q[2*j+k]) : '0;
-    end
-
-    assign base_i = b_first_q ? '0 : acc_i_q[j];
-    assign base_q = b_first_q ? '0 : acc_q_q[j];
-
+  for (genvar m = 0; m < FIR_MULTS; m++) begin : g_prod
     always_ff @(posedge clk_i) begin
-      if (b_active_q) begin
-        acc_i_q[j] <= base_i + term_i[0] + term_i[1];
-        acc_q_q[j] <= base_q + term_q[0] + term_q[1];
+      if (b_valid_q[m]) begin
+        prod_i_q[m] <= (prod_t'(high_i_q[m]) <<< LOW_W) + prod_t'(low_i_q[m]);
+        prod_q_q[m] <= (prod_t'(high_q_q[m]) <<< LOW_W) + prod_t'(low_q_q[m]);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
-      c_last_q <= 1'b0;
+      c_valid_q  <= '0;
+      c_active_q <= 1'b0;
+      c_first_q  <= 1'b0;
+      c_last_q   <= 1'b0;
     end else begin
-      c_last_q <= b_last_q;
+      c_valid_q  <= b_valid_q;
+      c_active_q <= b_active_q;
+      c_first_q  <= b_first_q;
+      c_last_q   <= b_last_q;
     end
   end
 
   // ==========================================================================
-  // Final sum
+  // Accumulators, one per multiplier
   // ==========================================================================
-  acc_t sum_i_q;
-  acc_t sum_q_q;
-  logic d_valid_q;
+  acc_t [FIR_MULTS-1:0] acc_i_q;
+  acc_t [FIR_MULTS-1:0] acc_q_q;
+  logic                 d_last_q;
 
-  always_ff @(posedge clk_i) begin
-    if (c_last_q) begin
-      sum_i_q <= acc_i_q[0] + acc_i_q[1] + acc_i_q[2];
-      sum_q_q <= acc_q_q[0] + acc_q_q[1] + acc_q_q[2];
+  for (genvar m = 0; m < FIR_MULTS; m++) begin : g_acc
+    acc_t base_i;
+    acc_t base_q;
+    acc_t term_i;
+    acc_t term_q;
+
+    assign base_i = c_first_q ? '0 : acc_i_q[m];
+    assign base_q = c_first_q ? '0 : acc_q_q[m];
+    assign term_i = c_valid_q[m] ? acc_t'(prod_i_q[m]) : '0;
+    assign term_q = c_valid_q[m] ? acc_t'(prod_q_q[m]) : '0;
+
+    always_ff @(posedge clk_i) begin
+      if (c_active_q) begin
+        acc_i_q[m] <= base_i + term_i;
+        acc_q_q[m] <= base_q + term_q;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
-      d_valid_q <= 1'b0;
+      d_last_q <= 1'b0;
     end else begin
-      d_valid_q <= c_last_q;
+      d_last_q <= c_last_q;
+    end
+  end
+
+  // ==========================================================================
+  // Final sum through a carry-save tree
+  // ==========================================================================
+  typedef struct packed {
+    acc_t sum;
+    acc_t carry;
+  } csa_t;
+
+  function automatic csa_t compress(input acc_t a, input acc_t b, input acc_t c);
+    csa_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  function automatic acc_t sum_six(input acc_t [FIR_MULTS-1:0] terms);
+    csa_t first;
+    csa_t second;
+    csa_t third;
+    csa_t last;
+    first  = compress(terms[0], terms[1], terms[2]);
+    second = compress(terms[3], terms[4], terms[5]);
+    third  = compress(first.sum, first.carry, second.sum);
+    last   = compress(third.sum, third.carry, second.carry);
+    return last.sum + last.carry;
+  endfunction
+
+  acc_t sum_i_q;
+  acc_t sum_q_q;
+  logic e_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (d_last_q) begin
+      sum_i_q <= sum_six(acc_i_q);
+      sum_q_q <= sum_six(acc_q_q);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      e_valid_q <= 1'b0;
+    end else begin
+      e_valid_q <= d_last_q;
     end
   end
 
   // ==========================================================================
   // Convergent rounding and saturation
   // ==========================================================================
+
+  // The result is left unregistered so that it reaches the crossbar in the
+  // cycle after the sum, which the latency of 11 cycles requires
   localparam int unsigned FLOOR_W = ACC_W - FRAC_W;
   localparam logic signed [FLOOR_W:0] PART_MAX = (FLOOR_W + 1)'(2 ** (IQ_W - 1) - 1);
   localparam logic signed [FLOOR_W:0] PART_MIN = -(FLOOR_W + 1)'(2 ** (IQ_W - 1));
@@ -291,24 +360,7 @@ module mbp_dfe_fir
     return rounded[IQ_W-1:0];
   endfunction
 
-  logic [SAMPLE_W-1:0] result_q;
-  logic                e_valid_q;
-
-  always_ff @(posedge clk_i) begin
-    if (d_valid_q) begin
-      result_q <= {round_sat(sum_i_q), round_sat(sum_q_q)};
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear_i) begin
-      e_valid_q <= 1'b0;
-    end else begin
-      e_valid_q <= d_valid_q;
-    end
-  end
-
   assign valid_o  = e_valid_q;
-  assign result_o = result_q;
+  assign result_o = {round_sat(sum_i_q), round_sat(sum_q_q)};
 
 endmodule

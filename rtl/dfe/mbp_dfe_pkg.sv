@@ -21,7 +21,6 @@ package mbp_dfe_pkg;
   localparam int unsigned NUM_SLOTS = CYCLES_PER_SAMPLE;
   localparam int unsigned SLOT_W = 3;
   localparam int unsigned PAIR_W = 6;
-  localparam int unsigned NUM_ACCS = FIR_MULTS / 2;
   localparam int unsigned PRE_W = IQ_W + 1;
   localparam int unsigned PROD_W = FIR_COEF_W + PRE_W;
   localparam int unsigned ACC_W = PROD_W + 5;
