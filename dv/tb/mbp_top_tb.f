@@ -23,6 +23,8 @@ dv/bind/mbp_xbar_formal_sva.sv
 dv/bind/mbp_xbar_formal_bind.sv
 dv/bind/mbp_dma_chk.sv
 dv/bind/mbp_dma_bind.sv
+dv/bind/mbp_dfe_chk.sv
+dv/bind/mbp_dfe_bind.sv
 dv/bind/mbp_evt_chk.sv
 dv/bind/mbp_evt_bind.sv
 -f dv/tb/mbp_tb.f
