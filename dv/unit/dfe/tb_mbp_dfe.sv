@@ -81,6 +81,9 @@ module tb_mbp_dfe;
   longint                     last_present;
   longint                     expect_present[MAX_INPUTS];
   index_t                     first_index;
+  bit                         check_timing;
+  int unsigned                overrun_count;
+  index_t                     first_lost;
 
   function automatic logic [IQ_W-1:0] reference_part(input int unsigned k, input bit upper);
     longint sum;
@@ -129,7 +132,7 @@ module tb_mbp_dfe;
 
   // Accepted beats and the filter's take cycles
   always @(posedge clk) begin
-    if (rst_n && tvalid && tready) begin
+    if (rst_n && tvalid && tready && !u_dut.in_full) begin
       longint take;
       int unsigned decim;
       decim = 1 << cfg.decim_log2;
@@ -154,15 +157,15 @@ module tb_mbp_dfe;
       index_t index;
       int unsigned seg_len;
       longint due;
-      k = output_count;
-      index = first_index + index_t'(k);
+      index = u_dut.candidate.index;
+      k = int'(index - first_index);
       seg_len = 1 << cfg.seg_log2;
       expected = {reference_part(k, 1'b1), reference_part(k, 1'b0)};
       due = (expect_present[k] > last_present + 1) ? expect_present[k] : last_present + 1;
       if (port.wdata[0] !== expected) begin
         fail($sformatf("output %0d data %h, expected %h", k, port.wdata[0], expected));
       end
-      if (cycle != due) begin
+      if (check_timing && cycle != due) begin
         fail($sformatf("output %0d presented in cycle %0d, expected %0d", k, cycle, due));
       end
       if (port.bank != (index[cfg.seg_log2] ? cfg.second_bank : cfg.first_bank)) begin
@@ -182,19 +185,27 @@ module tb_mbp_dfe;
       fail("next index differs from the stored index");
     end
     if (rst_n && overrun) begin
-      fail("unexpected overrun");
+      overrun_count++;
+      if (overrun_count == 1) first_lost = lost_index;
     end
   end
 
   // ==========================================================================
   // Stimulus
   // ==========================================================================
+
+  // Inputs change half a cycle after the edge, away from the flops
+  task automatic tick();
+    @(posedge clk);
+    #0.5;
+  endtask
+
   task automatic run_case(input int unsigned taps, input int unsigned decim_log2,
                           input int unsigned outputs, input int unsigned gap_max,
                           input bit full_scale, input int unsigned burst = 1);
     cfg.reset  = 1'b1;
     cfg.enable = 1'b0;
-    repeat (20) @(posedge clk);
+    repeat (20) tick();
     cfg.taps = TAPS_W'(taps);
     cfg.decim_log2 = DECIM_W'(decim_log2);
     cfg.first_bank = BANK_W'($urandom_range(0, 7));
@@ -208,14 +219,15 @@ module tb_mbp_dfe;
     first_index = index_t'(first_index);
     count_wdata = first_index[31:0];
     count_lo_we = 1'b1;
-    @(posedge clk);
+    tick();
     count_lo_we = 1'b0;
     count_wdata = 32'(first_index[SAMPLE_INDEX_W-1:32]);
     count_hi_we = 1'b1;
-    @(posedge clk);
+    tick();
     count_hi_we = 1'b0;
     input_count = 0;
     output_count = 0;
+    overrun_count = 0;
     filter_free = 0;
     last_present = 0;
     cfg.reset = 1'b0;
@@ -224,17 +236,94 @@ module tb_mbp_dfe;
       repeat (burst) begin
         tdata  = $urandom();
         tvalid = 1'b1;
-        @(posedge clk);
+        tick();
       end
       tvalid = 1'b0;
-      repeat ($urandom_range(5, gap_max) * burst) @(posedge clk);
+      repeat ($urandom_range(5, gap_max) * burst) tick();
     end
-    repeat (40) @(posedge clk);
+    repeat (40) tick();
     if (output_count != outputs) begin
       fail($sformatf("%0d outputs written, expected %0d", output_count, outputs));
     end
     if (count != first_index + index_t'(outputs)) begin
       fail("sample counter");
+    end
+    if (overrun_count != 0) begin
+      fail("unexpected overrun");
+    end
+  endtask
+
+  // Six back-to-back beats at decimation 1: the sixth finds the input FIFO full
+  // and is charged to output 5, the first completed after it
+  task automatic input_overrun_case();
+    run_case(8, 0, 10, 8, 1'b0);
+    cfg.reset = 1'b1;
+    tick();
+    count_wdata = first_index[31:0];
+    count_lo_we = 1'b1;
+    tick();
+    count_lo_we = 1'b0;
+    input_count = 0;
+    output_count = 0;
+    overrun_count = 0;
+    filter_free = 0;
+    last_present = 0;
+    cfg.reset = 1'b0;
+    repeat (6) begin
+      tdata  = $urandom();
+      tvalid = 1'b1;
+      tick();
+    end
+    tvalid = 1'b0;
+    repeat (60) tick();
+    if (overrun_count != 1 || first_lost != first_index + 5) begin
+      fail($sformatf(
+           "input overrun: %0d overruns, lost index %0d", overrun_count, first_lost - first_index));
+    end
+    if (output_count != 5) begin
+      fail($sformatf("input overrun: %0d outputs", output_count));
+    end
+  endtask
+
+  // Without ownership eight outputs wait, the ninth and tenth are lost
+  task automatic output_overrun_case();
+    run_case(8, 0, 10, 8, 1'b0);
+    cfg.reset = 1'b1;
+    tick();
+    count_wdata = first_index[31:0];
+    count_lo_we = 1'b1;
+    tick();
+    count_lo_we   = 1'b0;
+    input_count   = 0;
+    output_count  = 0;
+    overrun_count = 0;
+    filter_free   = 0;
+    last_present  = 0;
+    check_timing  = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      own.owner[b] = OWNER_NONE;
+    end
+    cfg.reset = 1'b0;
+    repeat (12) begin
+      tdata  = $urandom();
+      tvalid = 1'b1;
+      tick();
+      tvalid = 1'b0;
+      repeat (5) tick();
+    end
+    repeat (20) tick();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      own.owner[b] = OWNER_FE;
+    end
+    repeat (40) tick();
+    check_timing = 1'b1;
+    if (overrun_count != 4 || first_lost != first_index + 8) begin
+      fail($sformatf(
+           "output overrun: %0d overruns, lost index %0d", overrun_count, first_lost - first_index
+           ));
+    end
+    if (output_count != 8) begin
+      fail($sformatf("output overrun: %0d outputs", output_count));
     end
   endtask
 
@@ -244,6 +333,7 @@ module tb_mbp_dfe;
     end
     error_count = 0;
     checked = 0;
+    check_timing = 1'b1;
     cfg = '0;
     cfg.reset = 1'b1;
     coefs = '0;
@@ -253,7 +343,7 @@ module tb_mbp_dfe;
     tvalid = 1'b0;
     tdata = '0;
     rst_n = 1'b0;
-    repeat (4) @(posedge clk);
+    repeat (4) tick();
     rst_n = 1'b1;
     run_case(32, 0, 200, 8, 1'b0);
     run_case(31, 0, 200, 8, 1'b1);
@@ -264,6 +354,9 @@ module tb_mbp_dfe;
     run_case(7, 1, 100, 12, 1'b0);
     run_case(32, 0, 90, 8, 1'b0, 3);
     run_case(64, 1, 90, 8, 1'b1, 4);
+    input_overrun_case();
+    output_overrun_case();
+    error_count += mbp_tb_pkg::error_count;
     if (error_count == 0 && checked > 0) begin
       $display("TEST PASSED (%0d outputs)", checked);
     end else begin
