@@ -1964,7 +1964,25 @@ stored exactly once.
 
 The channel's next index, which the trigger unit compares with its
 triggers, is the index of the oldest output in the output FIFO, or of the
-next output that the filter completes when the FIFO is empty.
+next output that the filter completes when the FIFO is empty. For the next
+index, an output counts from the cycle u in which the filter takes its
+completing input, so the next index is never past an output that the filter
+is still computing.
+
+The details below fix the overrun cases.
+
+* An input beat is lost when the input FIFO holds 4 entries at the start of
+  its cycle, even if the filter takes the oldest entry in that cycle. An
+  output is lost when 8 outputs wait in the output FIFO in its ready cycle,
+  even if the oldest of them enters its bank in that cycle.
+* A lost output raises the overrun in its ready cycle u+11, and a lost input
+  beat in the cycle of the beat. ``DFE_STATUS`` bit 0 reads 1 from the next
+  cycle.
+* The index recorded for a lost input beat is that of the first output
+  completed by an input accepted after it. It is higher than ``DFE_COUNT``
+  when the input FIFO still holds inputs that complete outputs.
+* When an output and an input beat are lost in one cycle, ``DFE_LOST``
+  records the index of the output, which is the lower one.
 
 Buffer
 ------
@@ -1982,9 +2000,10 @@ Channel control
 
 A channel in reset (``DFE_CTRL.RESET`` = 1, its reset value) holds
 ``tready`` low, empties both FIFOs, clears the filter's delay line and keeps
-its sample counter at ``DFE_COUNT``, which can be written only then. When
-RESET is written 0, the first beat offered in the next cycle is accepted if
-the channel is enabled. A channel that is out of reset but disabled holds
+its sample counter at ``DFE_COUNT``, which can be written only then. A
+``DFE_COUNT`` write in the last cycle of the reset applies to the first
+output. When RESET is written 0, the first beat offered in the next cycle is
+accepted if the channel is enabled. A channel that is out of reset but disabled holds
 ``tready`` low and finishes the samples it has taken. The taps, coefficients,
 decimation and buffer registers should be written while the channel is in
 reset. ``DFE_COUNT`` reads the index of the next output that the filter
