@@ -29,6 +29,8 @@ module mbp_dfe_regs
   localparam int unsigned CH_W = 1;
   localparam int unsigned REG_W = 8;
   localparam logic [1:0] WORD = 2'b00;
+  localparam logic [REG_W-1:0] COEF_END = DFE_COEF_BASE + REG_W'(4 * NUM_COEFS);
+  localparam logic [COEF_IDX_W-1:0] COEF_BASE_WORD = DFE_COEF_BASE[COEF_IDX_W+1:2];
 
   // ==========================================================================
   // Decode
@@ -46,9 +48,10 @@ module mbp_dfe_regs
   assign reg_offset = offset[REG_W-1:0];
   assign channel = offset[CH_LSB+:CH_W];
   assign in_range = offset[PAGE_AW-1:CH_LSB+CH_W] == '0;
-  assign is_coef    = (reg_offset[REG_W-1:COEF_IDX_W+2] == DFE_COEF_BASE[REG_W-1:COEF_IDX_W+2])
+  // The coefficients span 0x40 to 0xBC, so the index is the word offset less 16
+  assign is_coef    = (reg_offset >= DFE_COEF_BASE) && (reg_offset < COEF_END)
                    && (reg_offset[1:0] == WORD);
-  assign coef_index = reg_offset[COEF_IDX_W+1:2];
+  assign coef_index = reg_offset[COEF_IDX_W+1:2] ^ COEF_BASE_WORD;
   assign write = regbus.req && regbus.we && known;
 
   always_comb begin
