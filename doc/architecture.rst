@@ -142,3 +142,43 @@ current bank so that a bank taken back mid-list faults at once. The host
 slave serves one read and one write at a time, reaches the TCMs while the
 core is in reset and the registers through the register bus, and holds the
 mailbox page.
+
+Front end
+=========
+
+Each channel takes antenna beats into a four-entry input FIFO and shifts one
+entry per free cycle into two delay lines. The newest line holds the last 32
+inputs with the newest first. The oldest line takes each new input at entry
+64 - T, so the oldest tap x(kD - T + 1) always sits at its last entry and
+both halves of a symmetric pair are found at fixed positions for any T.
+Neither line needs a multiplexer that depends on the tap count.
+
+An input that completes an output starts six slots. In slot s, multiplier m
+takes pair 6s + m, adds its two samples for I and Q and forms the product
+with the shared coefficient, so each multiplier applies one real coefficient
+to both parts. Pairs past T/2 leave their multiplier idle, and its operand
+registers hold. The pipeline below keeps the output 11 cycles behind the
+take of its completing input.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Cycle
+     - Work
+   * - u + s
+     - Pair select from the line as shifted in that cycle, pre-add
+   * - u + s + 1
+     - Two partial products per part, split at bit 9 of the pre-added sum
+   * - u + s + 2
+     - Product from the partial products
+   * - u + s + 3
+     - One 38-bit accumulator per multiplier
+   * - u + 9
+     - Carry-save sum of the six accumulators
+   * - u + 10
+     - Convergent rounding and saturation, straight into the buffer writer
+
+The buffer writer presents the oldest output when the front end holds its
+bank in the next cycle. It reads the owner in effect, and for a bank with a
+change in flight the owner that the change installs, both from the crossbar.
