@@ -30,7 +30,6 @@ module mbp_dfe_fir
 
   typedef logic signed [PRE_W-1:0] pre_t;
   typedef logic signed [PROD_W-1:0] prod_t;
-  typedef logic signed [ACC_W-1:0] acc_t;
 
   // ==========================================================================
   // Delay lines
@@ -262,21 +261,18 @@ module mbp_dfe_fir
   acc_t [FIR_MULTS-1:0] acc_q_q;
   logic                 d_last_q;
 
+  // The first slot loads the product, so the adder sees no select ahead of it
   for (genvar m = 0; m < FIR_MULTS; m++) begin : g_acc
-    acc_t base_i;
-    acc_t base_q;
     acc_t term_i;
     acc_t term_q;
 
-    assign base_i = c_first_q ? '0 : acc_i_q[m];
-    assign base_q = c_first_q ? '0 : acc_q_q[m];
     assign term_i = c_valid_q[m] ? acc_t'(prod_i_q[m]) : '0;
     assign term_q = c_valid_q[m] ? acc_t'(prod_q_q[m]) : '0;
 
     always_ff @(posedge clk_i) begin
       if (c_active_q) begin
-        acc_i_q[m] <= base_i + term_i;
-        acc_q_q[m] <= base_q + term_q;
+        acc_i_q[m] <= c_first_q ? term_i : acc_add(acc_i_q[m], term_i);
+        acc_q_q[m] <= c_first_q ? term_q : acc_add(acc_q_q[m], term_q);
       end
     end
   end
@@ -313,7 +309,7 @@ module mbp_dfe_fir
     second = compress(terms[3], terms[4], terms[5]);
     third  = compress(first.sum, first.carry, second.sum);
     last   = compress(third.sum, third.carry, second.carry);
-    return last.sum + last.carry;
+    return acc_add(last.sum, last.carry);
   endfunction
 
   acc_t sum_i_q;

@@ -27,6 +27,7 @@ package mbp_dfe_pkg;
   localparam int unsigned FRAC_W = FIR_COEF_W - 1;
 
   typedef logic [SAMPLE_INDEX_W-1:0] index_t;
+  typedef logic signed [ACC_W-1:0] acc_t;
   typedef logic [NUM_COEFS-1:0][FIR_COEF_W-1:0] coef_set_t;
 
   // ==========================================================================
@@ -65,5 +66,31 @@ package mbp_dfe_pkg;
     logic [OFFSET_W-1:0] offset;
     logic [SAMPLE_W-1:0] data;
   } dfe_out_t;
+
+  // ==========================================================================
+  // Accumulator adder
+  // ==========================================================================
+
+  // Synthesis makes a plain + into a ripple chain, which is too slow at this
+  // width, so the filter's wide sums use this parallel-prefix form
+  function automatic acc_t acc_add(input acc_t a, input acc_t b);
+    logic [ACC_W-1:0] half_sum;
+    logic [ACC_W-1:0] generate_bits;
+    logic [ACC_W-1:0] propagate_bits;
+    logic [ACC_W-1:0] generate_prev;
+    logic [ACC_W-1:0] propagate_prev;
+    half_sum       = a ^ b;
+    generate_bits  = a & b;
+    propagate_bits = half_sum;
+    for (int distance = 1; distance < ACC_W; distance = distance * 2) begin
+      generate_prev  = generate_bits;
+      propagate_prev = propagate_bits;
+      for (int i = distance; i < ACC_W; i++) begin
+        generate_bits[i]  = generate_prev[i] | (propagate_prev[i] & generate_prev[i-distance]);
+        propagate_bits[i] = propagate_prev[i] & propagate_prev[i-distance];
+      end
+    end
+    return half_sum ^ {generate_bits[ACC_W-2:0], 1'b0};
+  endfunction
 
 endpackage
