@@ -37,13 +37,11 @@ module tb_mbp_dfe;
   mbp_own_if own ();
   mbp_bank_if port ();
 
-  assign own.pending       = '0;
-  assign own.pending_owner = OWNER_NONE;
-  assign own.refused       = '0;
-  assign port.rvalid       = 1'b0;
-  assign port.rcount       = '0;
-  assign port.rdata        = '0;
-  assign port.refused      = 1'b0;
+  assign own.refused  = '0;
+  assign port.rvalid  = 1'b0;
+  assign port.rcount  = '0;
+  assign port.rdata   = '0;
+  assign port.refused = 1'b0;
 
   mbp_dfe_chan u_dut (
       .clk_i         (clk),
@@ -191,6 +189,54 @@ module tb_mbp_dfe;
   end
 
   // ==========================================================================
+  // Ownership changes
+  // ==========================================================================
+
+  // A command decided in cycle m shows as pending in m+1 and takes effect in
+  // m+2, as the crossbar applies it
+  bit                  toggle_owners;
+  bit                  command_q;
+  logic   [BANK_W-1:0] command_bank_q;
+  owner_e              command_owner_q;
+  owner_e              fe_next_owner;
+
+  always @(posedge clk) begin
+    #0.5;
+    if (own.pending != '0) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (own.pending[b]) own.owner[b] = own.pending_owner;
+      end
+    end
+    own.pending = '0;
+    own.pending_owner = OWNER_NONE;
+    if (command_q) begin
+      own.pending[command_bank_q] = 1'b1;
+      own.pending_owner = command_owner_q;
+    end
+    command_q = 1'b0;
+    if (toggle_owners && own.pending == '0 && $urandom_range(0, 3) == 0) begin
+      command_bank_q = ($urandom_range(0, 1) == 0) ? cfg.first_bank : cfg.second_bank;
+      command_owner_q = (own.owner[command_bank_q] == OWNER_FE) ? OWNER_ALU : OWNER_FE;
+      command_q = 1'b1;
+    end
+  end
+
+  // An output that waits while its bank is the front end's in the entry
+  // cycle must be presented
+  always @(posedge clk) begin
+    if (rst_n && !u_dut.out_empty) begin
+      fe_next_owner = own.pending[u_dut.out_head.bank] ? own.pending_owner
+                                                       : own.owner[u_dut.out_head.bank];
+      if (fe_next_owner == OWNER_FE && !port.req) begin
+        fail("waiting output not presented into an owned bank");
+      end
+      if (fe_next_owner != OWNER_FE && port.req) begin
+        fail("output presented into a bank the front end will not hold");
+      end
+    end
+  end
+
+  // ==========================================================================
   // Stimulus
   // ==========================================================================
 
@@ -331,6 +377,10 @@ module tb_mbp_dfe;
     for (int b = 0; b < NUM_BANKS; b++) begin
       own.owner[b] = OWNER_FE;
     end
+    own.pending = '0;
+    own.pending_owner = OWNER_NONE;
+    toggle_owners = 1'b0;
+    command_q = 1'b0;
     error_count = 0;
     checked = 0;
     check_timing = 1'b1;
@@ -356,6 +406,16 @@ module tb_mbp_dfe;
     run_case(64, 1, 90, 8, 1'b1, 4);
     input_overrun_case();
     output_overrun_case();
+    check_timing  = 1'b0;
+    toggle_owners = 1'b1;
+    run_case(32, 0, 300, 10, 1'b0);
+    run_case(64, 1, 150, 10, 1'b1);
+    toggle_owners = 1'b0;
+    repeat (4) tick();
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      own.owner[b] = OWNER_FE;
+    end
+    check_timing = 1'b1;
     error_count += mbp_tb_pkg::error_count;
     if (error_count == 0 && checked > 0) begin
       $display("TEST PASSED (%0d outputs)", checked);
