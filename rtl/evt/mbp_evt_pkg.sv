@@ -33,21 +33,32 @@ package mbp_evt_pkg;
   // ==========================================================================
   // Index comparison modulo 2^48 over half the range
   // ==========================================================================
-  localparam int unsigned HALF_W = SAMPLE_INDEX_W / 2;
-
   typedef logic [SAMPLE_INDEX_W-1:0] sample_index_t;
 
-  // Difference a - b as a carry-select subtractor. Both upper halves are
-  // formed in parallel with the lower one, so the longest carry chain is 24
-  // bits and one compare fits a cycle with room for the operand mux.
+  // Difference a - b as a + ~b + 1 in parallel-prefix form. A carry-select
+  // split into 24-bit ripple halves missed the clock once the front end drove
+  // real indices through the channel select.
   function automatic sample_index_t index_diff(input sample_index_t a, input sample_index_t b);
-    logic [  HALF_W:0] low;
-    logic [HALF_W-1:0] high_no_borrow;
-    logic [HALF_W-1:0] high_borrow;
-    low            = {1'b0, a[HALF_W-1:0]} - {1'b0, b[HALF_W-1:0]};
-    high_no_borrow = a[SAMPLE_INDEX_W-1:HALF_W] - b[SAMPLE_INDEX_W-1:HALF_W];
-    high_borrow    = a[SAMPLE_INDEX_W-1:HALF_W] + ~b[SAMPLE_INDEX_W-1:HALF_W];
-    return {low[HALF_W] ? high_borrow : high_no_borrow, low[HALF_W-1:0]};
+    sample_index_t inverse;
+    sample_index_t half_sum;
+    sample_index_t generate_bits;
+    sample_index_t propagate_bits;
+    sample_index_t generate_prev;
+    sample_index_t propagate_prev;
+    inverse          = ~b;
+    half_sum         = a ^ inverse;
+    generate_bits    = a & inverse;
+    propagate_bits   = half_sum;
+    generate_bits[0] = generate_bits[0] | half_sum[0];
+    for (int distance = 1; distance < SAMPLE_INDEX_W; distance = distance * 2) begin
+      generate_prev  = generate_bits;
+      propagate_prev = propagate_bits;
+      for (int i = distance; i < SAMPLE_INDEX_W; i++) begin
+        generate_bits[i]  = generate_prev[i] | (propagate_prev[i] & generate_prev[i-distance]);
+        propagate_bits[i] = propagate_prev[i] & propagate_prev[i-distance];
+      end
+    end
+    return half_sum ^ {generate_bits[SAMPLE_INDEX_W-2:0], 1'b1};
   endfunction
 
 endpackage
