@@ -32,9 +32,8 @@ controller jobs. The reference flow is ASAP7 at 368.64 MHz on one clock.
 ## Status
 
 The units in the diagram are built and run together in `mbp_top`. The MAC
-cluster (`mbp_cmac`), the front end (`mbp_dfe`) and the code generator
-(`mbp_cgen`) are not built yet. Their instructions trap as in a build
-without them, and the antenna inputs refuse every sample. The list of known
+cluster (`mbp_cmac`) and the code generator (`mbp_cgen`) are not built yet.
+Their instructions trap as in a build without them. The list of known
 issues is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Features that work
@@ -55,6 +54,10 @@ issues is in [doc/known_issues.rst](doc/known_issues.rst).
   handling and the ownership fault.
 - AXI4-Lite host slave with the TCM windows, the register pages and the
   mailbox, and the trigger unit with the interrupt controller.
+- Two-channel front end: a symmetric FIR of up to 64 taps with decimation
+  by 1, 2, 4 or 8 per channel, 48-bit sample counters, segment buffers
+  written through the FE crossbar ports under bank ownership, and overrun
+  detection with the first lost index.
 
 ## Documents
 
