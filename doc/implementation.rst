@@ -79,10 +79,10 @@ Synthesis Results
 =================
 
 The results below were measured by ``make synth`` on the default build as
-listed in ``rtl/mbp.f``. The MAC cluster, the front end and the code
-generator are not yet in that list, so the figures cover the controller,
-the ALU cluster, the memory, the crossbar, the DMA, the host slave, the
-trigger unit and the top level. Area counts cells and macros.
+listed in ``rtl/mbp.f``. The MAC cluster and the code generator are not
+yet in that list, so the figures cover the controller, the ALU cluster, the
+memory, the crossbar, the DMA, the host slave, the front end, the trigger
+unit and the top level. Area counts cells and macros.
 
 .. list-table::
    :header-rows: 1
@@ -92,28 +92,28 @@ trigger unit and the top level. Area counts cells and macros.
      - Value
      - Target
    * - Cells, macros included
-     - 149,533
+     - 234,709
      -
    * - Registers (flop bits)
-     - 22,605
+     - 37,094
      -
    * - Macros
      - 152
      -
    * - Area
-     - 93,651 um²
+     - 105,476 um²
      -
    * - Of which macros
      - 73,613 um²
      -
    * - Worst slack, netlist timing
-     - -141.1 ps
+     - -34.4 ps
      - 0 ps
    * - Total negative slack, netlist timing
-     - -256 ps
+     - -309 ps
      - 0 ps
    * - Failing endpoints, netlist timing
-     - 11
+     - 25
      - 0
    * - Worst slack, synthesis estimate of the layout
      - +5 ps
@@ -141,77 +141,83 @@ be counted. The table below gives their figures from the same run.
      - Area (um²)
      - Worst slack (ps)
    * - mbp_ctl
-     - 16,325
+     - 16,719
      - 2,448
      - 24
-     - 31,738.0
-     - -141.1
+     - 31,783.8
+     - -11.6
    * - mbp_vseq
-     - 6,468
+     - 6,477
      - 1,265
      - 0
-     - 854.2
-     - 63.6
+     - 854.5
+     - 203.7
    * - mbp_vlsu
-     - 4,633
+     - 4,631
      - 1,515
      - 0
-     - 705.1
-     - 598.1
+     - 705.9
+     - 663.6
    * - mbp_calu
-     - 62,808
+     - 63,512
      - 6,632
      - 0
-     - 7,939.3
-     - 347.8
+     - 8,010.3
+     - 311.5
    * - mbp_mem
-     - 21,955
+     - 21,933
      - 1,112
      - 128
-     - 46,886.1
-     - 150.1
+     - 46,885.0
+     - -34.4
    * - mbp_xbar
-     - 9,134
-     - 1,514
+     - 9,939
+     - 1,638
      - 0
-     - 1,270.2
-     - 426.2
+     - 1,387.4
+     - 260.5
    * - mbp_dma
-     - 21,289
+     - 21,499
      - 5,941
      - 0
-     - 3,133.9
-     - 561.0
+     - 3,144.3
+     - 330.8
    * - mbp_dma_host
-     - 585
+     - 588
      - 169
      - 0
      - 85.5
-     - 1,126.2
+     - 1,274.2
    * - mbp_dma_mbx
-     - 1,063
+     - 1,074
      - 290
      - 0
-     - 152.7
-     - 1,235.6
+     - 154.6
+     - 1,557.2
+   * - mbp_dfe
+     - 67,511
+     - 13,368
+     - 0
+     - 9,860.8
+     - 269.5
    * - mbp_evt
-     - 4,931
-     - 1,707
+     - 20,458
+     - 2,703
      - 0
-     - 849.7
-     - 607.2
+     - 2,563.9
+     - 741.0
    * - mbp_regdec
-     - 231
-     - 6
+     - 232
+     - 7
      - 0
-     - 25.0
-     - 1,650.5
+     - 27.6
+     - 1,853.9
    * - mbp_glb
-     - 42
+     - 39
      - 6
      - 0
-     - 4.7
-     - 1,497.1
+     - 4.5
+     - 1,710.4
 
 A unit's slack is that of the worst path ending in it.
 
@@ -230,27 +236,16 @@ group of registers. Levels count the cells on the path, buffers included.
      - Unit
      - Start and end
      - Cause in the RTL
-   * - -141.1
-     - 42
+   * - -34.4
+     - 27
+     - mbp_mem
+     - ``u_agen.stride_q`` of bank 2 to a macro enable of its sub-block 1
+     - The address generator's stride add and wrap compare select the macro enable. The same RTL met with +150.1 ps in the run before the front end was added
+   * - -11.6
+     - 34
      - mbp_ctl
-     - ``u_regdec/read_page_q`` to ``u_ctl/mem_result_q``
-     - A register-bus load's data passes the load path and is forwarded
-       from write-back into the ALU in the same cycle
-   * - -19.1
-     - 32
-     - mbp_ctl
-     - ``u_ctl/mem_valid_q`` to ``u_mul.sum_q``
-     - A trap in the memory stage gates the multiplier's operand capture
-   * - -4.5
-     - 45
-     - mbp_ctl
-     - ``u_ctl/mem_valid_q`` to the ITCM tile select
-     - The trap redirect drives the instruction memory address
-   * - -4.2
-     - 44
-     - mbp_ctl
-     - ``u_ctl/mem_valid_q`` to the ITCM macro enable
-     - The trap redirect drives the instruction memory enable
+     - ``u_tcm`` DTCM lane select to ``u_csr.mcycle_q``
+     - Not analysed. The same controller RTL has ranged from +6.8 ps to -230.7 ps between runs
 
 Layout Results
 ==============
@@ -304,8 +299,9 @@ Misses
 
 The following items are not met or were not run.
 
-- Setup at 2.713 ns fails in the netlist timing of ``mbp_ctl``, and after
-  layout in ``mbp_ctl`` (sections Failing Paths and Layout Results).
+- Setup at 2.713 ns fails in the netlist timing of ``mbp_mem`` and
+  ``mbp_ctl``, and after layout in ``mbp_ctl`` (sections Failing Paths and
+  Layout Results). The front end meets with +269.5 ps.
 - Only the controller and the crossbar were run through layout. The ALU
   datapath (62,632 cells) is over 40,000 cells and has no parameter that
   reduces it.
