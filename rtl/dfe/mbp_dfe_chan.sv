@@ -88,7 +88,10 @@ module mbp_dfe_chan
   // Decimation phase and output count of the accepted inputs. A lost beat is
   // charged to the first output completed after it.
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear) begin
+    if (!rst_ni) begin
+      phase_q        <= '0;
+      accept_count_q <= '0;
+    end else if (clear) begin
       phase_q        <= '0;
       accept_count_q <= count_next;
     end else if (in_push) begin
@@ -164,7 +167,9 @@ module mbp_dfe_chan
   logic     [2**SEG_W-1:0] front_low;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear) begin
+    if (!rst_ni) begin
+      front_q <= '0;
+    end else if (clear) begin
       front_q <= count_next;
     end else if (fir_valid) begin
       front_q <= front_q + 1'b1;
