@@ -46,23 +46,22 @@ module mbp_dfe_fir
 
   assign entry = TAPS_W'(OLD_TAPS) - taps_i;
 
-  always_comb begin
-    for (int i = 0; i < NEW_TAPS; i++) begin
-      newest_next[i] = newest_q[i];
-      if (shift_i) begin
-        newest_next[i] = (i == 0) ? sample_i : newest_q[(i>0)?i-1 : 0];
-      end
+  assign newest_next[0] = shift_i ? sample_i : newest_q[0];
+
+  for (genvar i = 1; i < NEW_TAPS; i++) begin : g_newest
+    assign newest_next[i] = shift_i ? newest_q[i-1] : newest_q[i];
+  end
+
+  for (genvar i = 0; i < OLD_TAPS; i++) begin : g_oldest
+    logic [SAMPLE_W-1:0] shifted;
+
+    if (i == 0) begin : g_first
+      assign shifted = '0;
+    end else begin : g_later
+      assign shifted = oldest_q[i-1];
     end
-    for (int i = 0; i < OLD_TAPS; i++) begin
-      oldest_next[i] = oldest_q[i];
-      if (shift_i) begin
-        if (entry == TAPS_W'(i)) begin
-          oldest_next[i] = sample_i;
-        end else begin
-          oldest_next[i] = (i == 0) ? '0 : oldest_q[(i>0)?i-1 : 0];
-        end
-      end
-    end
+
+    assign oldest_next[i] = !shift_i ? oldest_q[i] : (entry == TAPS_W'(i)) ? sample_i : shifted;
   end
 
   always_ff @(posedge clk_i) begin
@@ -149,15 +148,21 @@ module mbp_dfe_fir
     end
 
     // Idle multipliers hold their operands
+    logic signed [IQ_W-1:0] near_i;
+    logic signed [IQ_W-1:0] near_q;
+    logic signed [IQ_W-1:0] far_i;
+    logic signed [IQ_W-1:0] far_q;
+
+    assign near_i = near[SAMPLE_W-1-:IQ_W];
+    assign near_q = near[IQ_W-1:0];
+    assign far_i  = far[SAMPLE_W-1-:IQ_W];
+    assign far_q  = far[IQ_W-1:0];
+
     always_ff @(posedge clk_i) begin
       if (use_pair[m]) begin
-        pre_i_q[m] <= pre_t'($signed(
-            near[SAMPLE_W-1-:IQ_W]
-        )) + pre_t'($signed(
-            far[SAMPLE_W-1-:IQ_W]
-        ));
-        pre_q_q[m] <= pre_t'($signed(near[IQ_W-1:0])) + pre_t'($signed(far[IQ_W-1:0]));
-        coef_q[m] <= coef;
+        pre_i_q[m] <= pre_t'(near_i) + pre_t'(far_i);
+        pre_q_q[m] <= pre_t'(near_q) + pre_t'(far_q);
+        coef_q[m]  <= coef;
       end
     end
   end
