@@ -215,7 +215,11 @@ module tb_mbp_dfe;
     end
     command_q = 1'b0;
     if (toggle_owners && own.pending == '0 && $urandom_range(0, 3) == 0) begin
-      command_bank_q = ($urandom_range(0, 1) == 0) ? cfg.first_bank : cfg.second_bank;
+      // A bank taken away is handed back by the next command, so the gaps stay
+      // short of an overrun
+      if (own.owner[cfg.first_bank] != OWNER_FE) command_bank_q = cfg.first_bank;
+      else if (own.owner[cfg.second_bank] != OWNER_FE) command_bank_q = cfg.second_bank;
+      else command_bank_q = ($urandom_range(0, 1) == 0) ? cfg.first_bank : cfg.second_bank;
       command_owner_q = (own.owner[command_bank_q] == OWNER_FE) ? OWNER_ALU : OWNER_FE;
       command_q = 1'b1;
     end
@@ -248,7 +252,8 @@ module tb_mbp_dfe;
 
   task automatic run_case(input int unsigned taps, input int unsigned decim_log2,
                           input int unsigned outputs, input int unsigned gap_max,
-                          input bit full_scale, input int unsigned burst = 1);
+                          input bit full_scale, input int unsigned burst = 1,
+                          input bit half_gain = 1'b0);
     cfg.reset  = 1'b1;
     cfg.enable = 1'b0;
     repeat (20) tick();
@@ -260,6 +265,7 @@ module tb_mbp_dfe;
     cfg.base = OFFSET_W'($urandom_range(0, 4095)) & ~((OFFSET_W'(1) << cfg.seg_log2) - 1'b1);
     for (int c = 0; c < NUM_COEFS; c++) begin
       coefs[c] = full_scale ? FIR_COEF_W'($urandom()) : FIR_COEF_W'($urandom_range(0, 4095) - 2048);
+      if (half_gain) coefs[c] = FIR_COEF_W'(1 << (FRAC_W - 1));
     end
     first_index = {$urandom(), $urandom()};
     first_index = index_t'(first_index);
@@ -401,6 +407,10 @@ module tb_mbp_dfe;
     run_case(63, 2, 100, 8, 1'b1);
     run_case(64, 3, 60, 8, 1'b1);
     run_case(1, 0, 50, 8, 1'b1);
+
+    // A single tap of one half puts every odd input on a rounding tie
+    run_case(1, 0, 200, 8, 1'b0, 1, 1'b1);
+    run_case(2, 1, 100, 8, 1'b0, 1, 1'b1);
     run_case(7, 1, 100, 12, 1'b0);
     run_case(32, 0, 90, 8, 1'b0, 3);
     run_case(64, 1, 90, 8, 1'b1, 4);
