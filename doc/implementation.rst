@@ -92,7 +92,7 @@ unit and the top level. Area counts cells and macros.
      - Value
      - Target
    * - Cells, macros included
-     - 234,709
+     - 233,280
      -
    * - Registers (flop bits)
      - 37,094
@@ -101,22 +101,22 @@ unit and the top level. Area counts cells and macros.
      - 152
      -
    * - Area
-     - 105,476 um²
+     - 105,375 um²
      -
    * - Of which macros
      - 73,613 um²
      -
    * - Worst slack, netlist timing
-     - -34.4 ps
+     - +23.7 ps
      - 0 ps
    * - Total negative slack, netlist timing
-     - -309 ps
+     - 0 ps
      - 0 ps
    * - Failing endpoints, netlist timing
-     - 25
+     - 0
      - 0
    * - Worst slack, synthesis estimate of the layout
-     - +5 ps
+     - +18 ps
      - 0 ps
 
 Two slack figures are given. The netlist timing uses ideal clocks and wires
@@ -141,111 +141,94 @@ be counted. The table below gives their figures from the same run.
      - Area (um²)
      - Worst slack (ps)
    * - mbp_ctl
-     - 16,719
+     - 16,772
      - 2,448
      - 24
-     - 31,783.8
-     - -11.6
+     - 31,773.1
+     - 23.7
    * - mbp_vseq
-     - 6,477
+     - 6,464
      - 1,265
      - 0
-     - 854.5
-     - 203.7
+     - 856.6
+     - 317.2
    * - mbp_vlsu
-     - 4,631
+     - 4,638
      - 1,515
      - 0
-     - 705.9
-     - 663.6
+     - 706.2
+     - 623.1
    * - mbp_calu
-     - 63,512
+     - 63,112
      - 6,632
      - 0
-     - 8,010.3
-     - 311.5
+     - 7,983.7
+     - 330.1
    * - mbp_mem
-     - 21,933
+     - 21,736
      - 1,112
      - 128
-     - 46,885.0
-     - -34.4
+     - 46,871.1
+     - 180.2
    * - mbp_xbar
-     - 9,939
+     - 9,901
      - 1,638
      - 0
-     - 1,387.4
-     - 260.5
+     - 1,384.3
+     - 408.9
    * - mbp_dma
-     - 21,499
+     - 21,402
      - 5,941
      - 0
-     - 3,144.3
-     - 330.8
+     - 3,141.4
+     - 395.2
    * - mbp_dma_host
-     - 588
+     - 589
      - 169
      - 0
-     - 85.5
-     - 1,274.2
+     - 85.8
+     - 1,294.8
    * - mbp_dma_mbx
-     - 1,074
+     - 1,057
      - 290
      - 0
-     - 154.6
-     - 1,557.2
+     - 151.8
+     - 1,420.9
    * - mbp_dfe
-     - 67,511
+     - 67,022
      - 13,368
      - 0
-     - 9,860.8
-     - 269.5
+     - 9,830.6
+     - 176.3
    * - mbp_evt
-     - 20,458
+     - 20,208
      - 2,703
      - 0
-     - 2,563.9
-     - 741.0
+     - 2,549.9
+     - 483.5
    * - mbp_regdec
-     - 232
+     - 240
      - 7
      - 0
-     - 27.6
-     - 1,853.9
+     - 27.7
+     - 1,858.5
    * - mbp_glb
-     - 39
+     - 40
      - 6
      - 0
      - 4.5
-     - 1,710.4
+     - 1,755.1
 
 A unit's slack is that of the worst path ending in it.
 
 Failing Paths
 =============
 
-The failing paths of the netlist timing are listed below, one for each
-group of registers. Levels count the cells on the path, buffers included.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 7 10 30 45
-
-   * - Slack (ps)
-     - Levels
-     - Unit
-     - Start and end
-     - Cause in the RTL
-   * - -34.4
-     - 27
-     - mbp_mem
-     - ``u_agen.stride_q`` of bank 2 to a macro enable of its sub-block 1
-     - The address generator's stride add and wrap compare select the macro enable. The same RTL met with +150.1 ps in the run before the front end was added
-   * - -11.6
-     - 34
-     - mbp_ctl
-     - ``u_tcm`` DTCM lane select to ``u_csr.mcycle_q``
-     - Not analysed. The same controller RTL has ranged from +6.8 ps to -230.7 ps between runs
+No path fails in the netlist timing of this run. The run before it, whose
+RTL differed only in how the filter's delay-line shift was written, missed
+by 34.4 ps in ``mbp_mem`` (an address generator's stride register to a
+macro enable) and by 11.6 ps in ``mbp_ctl``. Neither unit had changed, so
+the spread between runs described above covers both.
 
 Layout Results
 ==============
@@ -299,9 +282,10 @@ Misses
 
 The following items are not met or were not run.
 
-- Setup at 2.713 ns fails in the netlist timing of ``mbp_mem`` and
-  ``mbp_ctl``, and after layout in ``mbp_ctl`` (sections Failing Paths and
-  Layout Results). The front end meets with +269.5 ps.
+- Setup at 2.713 ns fails after layout in ``mbp_ctl`` (section Layout
+  Results). The netlist timing of the last run meets in every unit, and
+  that of ``mbp_ctl`` and ``mbp_mem`` has missed in other runs of the same
+  RTL (section Failing Paths).
 - Only the controller and the crossbar were run through layout. The ALU
   datapath (62,632 cells) is over 40,000 cells and has no parameter that
   reduces it.
