@@ -79,10 +79,10 @@ Synthesis Results
 =================
 
 The results below were measured by ``make synth`` on the default build as
-listed in ``rtl/mbp.f``. The MAC cluster, the front end and the code
-generator are not yet in that list, so the figures cover the controller,
-the ALU cluster, the memory, the crossbar, the DMA, the host slave, the
-trigger unit and the top level. Area counts cells and macros.
+listed in ``rtl/mbp.f``. The MAC cluster and the code generator are not
+yet in that list, so the figures cover the controller, the ALU cluster, the
+memory, the crossbar, the DMA, the host slave, the front end, the trigger
+unit and the top level. Area counts cells and macros.
 
 .. list-table::
    :header-rows: 1
@@ -218,41 +218,6 @@ A unit's slack is that of the worst path ending in it.
 Worst Paths
 ===========
 
-No path fails in the netlist timing. The worst controller paths are listed
-below. Levels count the cells on the path, buffers included.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 7 10 30 45
-
-   * - Slack (ps)
-     - Levels
-     - Unit
-     - Start and end
-     - Cause in the RTL
-   * - +65.3
-     - 48
-     - mbp_ctl
-     - ``u_tcm...u_dtcm.g_macros.sel_q`` to the ITCM macro enable
-     - A DTCM load forwarded into a branch compare redirects the fetch
-   * - +75.9
-     - 49
-     - mbp_ctl
-     - ``u_tcm...u_dtcm.g_macros.sel_q`` to ``u_itcm.g_macros.sel_q``
-     - As above, into the ITCM tile select
-   * - +135.4
-     - 49
-     - mbp_ctl
-     - ``u_tcm...u_dtcm.g_macros.sel_q`` to ``u_ctl/mem_result_q``
-     - A DTCM load forwarded through the ALU
-
-The register-bus load that failed before (-141.1 ps) is gone, because
-register-bus data now goes only to the register file (Interface
-Specification, section Controller timing). The DTCM load-use forward then
-failed at -163.0 ps. Two fixes made it pass: bits 15:8 of a loaded byte
-take a sign select of their own (-125.9 ps), and the shifter takes its
-operands from its own forward selects, so the operand nets no longer drive
-its stages (+65.3 ps).
 
 Layout Results
 ==============
