@@ -54,7 +54,34 @@ def read_estimate(folder):
     return slack if match.group(2) == "met" else -slack
 
 
-def read_cells(folder, modules):
+def variant_instances(folder):
+    """Instance names of the parameter variants (m__hash, m$1) that the netlist holds."""
+    pattern = re.compile(r"^\s+(\S+(?:__\w+|\$\w+))\s+\\?(\S+)\s*\($")
+    found = {}
+    netlist = next(iter(sorted(folder.glob("*.v"))), None)
+    if netlist is None:
+        return found
+    with open(netlist) as handle:
+        for line in handle:
+            match = pattern.match(line)
+            if match:
+                found.setdefault(match.group(1), []).append(match.group(2))
+    return found
+
+
+def section_of(unit, sections, variants):
+    """cells.rpt section of a unit, also when synthesis wrote its module as a variant."""
+    module, instance = unit
+    if module in sections:
+        return module
+    local = instance.rsplit("/", 1)[-1]
+    for name, instances in variants.items():
+        if re.match(re.escape(module) + r"(__|\$)", name) and local in instances and name in sections:
+            return name
+    raise MissingSection(f"cells.rpt has no section for {module} ({instance})")
+
+
+def read_cells(folder, units):
     text = read(folder / "cells.rpt")
     sections = {}
     for block in re.split(r"^=== ", text, flags=re.MULTILINE)[1:]:
@@ -63,10 +90,10 @@ def read_cells(folder, modules):
     if "design hierarchy" not in sections:
         raise MissingSection("cells.rpt has no design hierarchy section")
 
+    variants = variant_instances(folder)
     counts = {}
-    for module in modules + ["design hierarchy"]:
-        if module not in sections:
-            raise MissingSection(f"cells.rpt has no section for {module}")
+    for unit in units + [("design hierarchy", "")]:
+        module = section_of(unit, sections, variants)
         body = sections[module]
         total = re.search(r"^\s+(\d+)\s+([0-9.]+) cells$", body, re.MULTILINE)
         if not total:
@@ -80,7 +107,7 @@ def read_cells(folder, modules):
             if MACRO_PATTERN.match(cell):
                 macros += int(count)
                 macro_area += float(area)
-        counts[module] = {
+        counts[unit] = {
             "cells": int(total.group(1)),
             "area": float(total.group(2)),
             "registers": registers,
@@ -126,14 +153,22 @@ def read_paths(folder, expected):
 
 
 def unit_of(name, units):
-    best = "mbp_top"
+    best = ("mbp_top", "")
     best_length = 0
-    for module, instance in units.items():
+    for module, instance in units:
         prefix = instance + "/"
         if name.startswith(prefix) and len(prefix) > best_length:
-            best = module
+            best = (module, instance)
             best_length = len(prefix)
     return best
+
+
+def label_of(unit, units):
+    """Module name, with the first instance level where the module is listed twice."""
+    module, instance = unit
+    if sum(1 for other, _ in units if other == module) > 1:
+        return module + ":" + re.split(r"[./]", instance)[0]
+    return module
 
 
 def register_name(pin):
@@ -148,12 +183,13 @@ def main():
     parser.add_argument("--paths", type=int, default=10)
     args = parser.parse_args()
 
-    units = dict(word.split("=", 1) for word in args.units.split())
+    units = [tuple(word.split("=", 1)) for word in args.units.split()]
+    top = ("mbp_top", "")
 
     try:
         results = read_results(args.dir)
         estimate = read_estimate(args.dir)
-        cells = read_cells(args.dir, list(units) + ["mbp_top"])
+        cells = read_cells(args.dir, units + [top])
         endpoints = read_endpoints(args.dir)
         paths = read_paths(args.dir, args.paths)
     except MissingSection as problem:
@@ -168,7 +204,7 @@ def main():
         if slack < 0:
             failing[unit] = failing.get(unit, 0) + 1
 
-    design = cells["design hierarchy"]
+    design = cells[("design hierarchy", "")]
     print("Top")
     print(f"  cells                  {results['cells']:>12}")
     print(f"  registers              {results['registers']:>12}")
@@ -182,20 +218,20 @@ def main():
     print()
 
     print("Units")
-    print(f"  {'unit':<14} {'cells':>8} {'registers':>10} {'macros':>7} {'area um2':>10} {'WNS ps':>9} {'failing':>8}")
-    for module in list(units) + ["mbp_top"]:
-        count = cells[module]
-        slack = worst.get(module)
+    print(f"  {'unit':<18} {'cells':>8} {'registers':>10} {'macros':>7} {'area um2':>10} {'WNS ps':>9} {'failing':>8}")
+    for unit in units + [top]:
+        count = cells[unit]
+        slack = worst.get(unit)
         slack_text = f"{slack:9.1f}" if slack is not None else f"{'none':>9}"
-        print(f"  {module:<14} {count['cells']:>8} {count['registers']:>10} {count['macros']:>7} "
-              f"{count['area']:>10.1f} {slack_text} {failing.get(module, 0):>8}")
+        print(f"  {label_of(unit, units):<18} {count['cells']:>8} {count['registers']:>10} {count['macros']:>7} "
+              f"{count['area']:>10.1f} {slack_text} {failing.get(unit, 0):>8}")
     print()
 
     print("Worst paths, one for each register group")
-    print(f"  {'slack ps':>9} {'levels':>6}  {'unit':<14} start -> end")
+    print(f"  {'slack ps':>9} {'levels':>6}  {'unit':<18} start -> end")
     for path in paths:
-        unit = unit_of(path["end"], units)
-        print(f"  {path['slack']:9.1f} {path['levels']:>6}  {unit:<14} "
+        unit = label_of(unit_of(path["end"], units), units)
+        print(f"  {path['slack']:9.1f} {path['levels']:>6}  {unit:<18} "
               f"{register_name(path['start'])} -> {register_name(path['end'])}")
     return 0
 
