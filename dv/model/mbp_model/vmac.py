@@ -275,11 +275,11 @@ class MacCluster(AluCluster):
                 term = cmac.cmac_term(a, cmac.unpack(load("B", n)), operation.conj, product_shift)
             else:
                 term = cmac.mag2_term(a, product_shift)
-            before = accumulators.overflow
+            accumulators.overflow = 0
             accumulators.add(n % operation.per_step, term)
-            if accumulators.overflow != before:
+            if accumulators.overflow:
                 update_cycle = operation.start + UPDATE_OFFSET + step * operation.interval
-                self.overflow_events.append((update_cycle, accumulators.overflow & ~before))
+                self.overflow_events.append((update_cycle, accumulators.overflow))
             if period and (n + 1) % period == 0:
                 results[len(results)] = accumulators.dump(shift)
         return results

@@ -528,7 +528,7 @@ class AluCluster(ClusterPort):
             step = n // operation.per_step
             if not used(step):
                 break
-            before = accumulators.overflow
+            accumulators.overflow = 0
             update_cycle = operation.start + UPDATE_OFFSET + step * operation.interval
             if mode == calu.LOAD_BCAST:
                 line = line[1:] + [load("A", n)]
@@ -545,8 +545,8 @@ class AluCluster(ClusterPort):
                     sample = calu.unpack(word)
                     for index in range(calu.ACCUMULATORS):
                         accumulators.add(lane, index, calu.rotate(sample, codes[index]))
-            if accumulators.overflow != before:
-                self.overflow_events.append((update_cycle, accumulators.overflow & ~before))
+            if accumulators.overflow:
+                self.overflow_events.append((update_cycle, accumulators.overflow))
 
             # Dumps after this element
             if period == 0 or "S" not in operation.streams:
