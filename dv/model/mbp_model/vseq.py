@@ -446,8 +446,10 @@ class AluCluster(ClusterPort):
                 if self.operations[self.finished_upto] is operation:
                     self.finished_upto += 1
                 continue
+            # A fault found later has F >= bound + 2 (a configuration error)
+            # and can still keep an operation from retiring up to F + 1.
             last = max([access.cycle for access in operation.reads + operation.stores] + [operation.start])
-            if not final and operation.cut is None and last > bound:
+            if not final and operation.cut is None and (last > bound or operation.retire > bound + 3):
                 return
             if not operation.config_error:
                 for peer in self.peers:
@@ -581,7 +583,7 @@ class AluCluster(ClusterPort):
         for operation in self.operations:
             if operation.entry.cycle >= cycle or operation.dropped_at is not None and operation.dropped_at < cycle:
                 continue
-            end = operation.start if operation.is_config else operation.retire
+            end = operation.start if operation.is_config or operation.retire is None else operation.retire
             if operation.cut is not None:
                 end = min(end, operation.cut)
             if cycle <= end:
