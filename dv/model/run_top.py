@@ -30,11 +30,12 @@ FINAL = 1 << 62
 # ============================================================================
 
 
-def sample_words(spec):
-    """Sample words of one generated block."""
+def sample_words(spec, test_seed=None):
+    """Sample words of one generated block; a test seed gives every seed of a run its own samples."""
     count = number(spec["count"])
     kind = spec.get("kind", "random")
-    generator = random.Random(number(spec.get("seed", 1)))
+    seed = number(spec.get("seed", 1))
+    generator = random.Random(seed if test_seed is None else f"{seed}:{test_seed}")
     words = []
     for index in range(count):
         if kind == "random":
@@ -50,6 +51,10 @@ def sample_words(spec):
             words.append(number(spec["value"]) & 0xFFFF_FFFF)
         elif kind == "ramp":
             words.append(((index & 0xFFFF) << 16) | ((-index) & 0xFFFF))
+        elif kind == "gauss":
+            rms = float(spec["rms"])
+            parts = [max(-32768, min(32767, round(generator.gauss(0.0, rms)))) for _ in range(2)]
+            words.append(((parts[0] & 0xFFFF) << 16) | (parts[1] & 0xFFFF))
         else:
             raise ValueError(f"unknown sample kind {kind}")
     return words
@@ -77,10 +82,10 @@ def descriptor_row(spec):
     return sum((word & 0xFFFF_FFFF) << (32 * k) for k, word in enumerate(words))
 
 
-def build_memory(setup, image_path):
+def build_memory(setup, image_path, test_seed=None):
     rows = read_rows(image_path) if image_path else {}
     for block in setup.get("samples", []):
-        place_words(rows, number(block["address"]), sample_words(block))
+        place_words(rows, number(block["address"]), sample_words(block, test_seed))
     for block in setup.get("words", []):
         place_words(rows, number(block["address"]), [number(word) for word in block["values"]])
     for spec in setup.get("descriptors", []):
@@ -156,8 +161,9 @@ class SignalledMailbox(Mailbox):
 
 
 class TopModel:
-    def __init__(self, words, data, memory, max_cycles, measured=None, core_reset=None):
+    def __init__(self, words, data, memory, max_cycles, measured=None, core_reset=None, build=None):
         self.words = words
+        self.build = build or iss.BuildOptions()
         self.max_cycles = max_cycles
         self.measured = measured
         self.core_reset = core_reset or {}
@@ -180,6 +186,7 @@ class TopModel:
             signal = (number(self.core_reset["signal_address"]), number(self.core_reset["signal_value"]))
         self.mailbox = SignalledMailbox(self.raise_event, signal)
         self.glb = Global(
+            build=self.build,
             alu_faulted=lambda cycle: self.alu.faulted(cycle),
             mac_faulted=lambda cycle: self.mac.faulted(cycle),
             dma_busy=lambda cycle: self.dma.busy(cycle, probe=False),
@@ -204,7 +211,8 @@ class TopModel:
 
     def new_controller(self, data):
         clusters = {iss.ALU: self.alu, iss.MAC: self.mac}
-        return Controller(self.words, data, Scenario(max_cycles=self.max_cycles), device=self.registers, clusters=clusters)
+        scenario = Scenario(max_cycles=self.max_cycles, build=self.build)
+        return Controller(self.words, data, scenario, device=self.registers, clusters=clusters)
 
     def raise_event(self, bit, cycle):
         self.registers.values[EVT_IRQ_STATUS] |= 1 << bit
@@ -293,6 +301,7 @@ def main():
     parser.add_argument("--dtcm", help="DTCM image, $readmemh words")
     parser.add_argument("--setup", help="JSON file of system memory contents, descriptor lists and error rows")
     parser.add_argument("--sysmem", help="system memory image to read when no setup file is given")
+    parser.add_argument("--sample-seed", type=int, help="test seed mixed into the seed of every generated sample block")
     parser.add_argument("--sysmem-in", help="write the system memory image the testbench loads")
     parser.add_argument("--sysmem-expect", help="write the expected final system memory image")
     parser.add_argument("--measured-commits", help="RTL commit log; only its DMA register loads while busy are used")
@@ -321,7 +330,7 @@ def main():
         if args.setup:
             with open(args.setup, encoding="utf-8") as handle:
                 setup = json.load(handle)
-        memory = build_memory(setup, args.sysmem)
+        memory = build_memory(setup, args.sysmem, args.sample_seed)
         measured = MeasuredCommits(args.measured_commits) if args.measured_commits else None
         max_cycles = number(setup.get("max_cycles", 2_000_000))
     except (OSError, ValueError, KeyError) as error:
@@ -331,7 +340,8 @@ def main():
     if args.sysmem_in:
         memory.write_image(args.sysmem_in)
 
-    model = TopModel(words, data, memory, max_cycles, measured, setup.get("core_reset"))
+    build = iss.BuildOptions(**{key: bool(value) for key, value in setup.get("build", {}).items()})
+    model = TopModel(words, data, memory, max_cycles, measured, setup.get("core_reset"), build)
     status = 0
     try:
         model.run()
