@@ -193,7 +193,9 @@ class TopModel:
         )
         self.glb.core_reset = False
         self.registers.attach(0, self.glb)
-        self.registers.attach(2, xbar.XbarRegisters(self.ownership, self.banks))
+        xbar_page = xbar.XbarRegisters(self.ownership, self.banks)
+        xbar_page.clusters = lambda: [self.alu, self.mac]
+        self.registers.attach(2, xbar_page)
         self.registers.attach(3, self.dma)
         self.registers.attach(4, VseqRegisters(self.alu))
         self.registers.attach(5, VmacRegisters(self.mac))

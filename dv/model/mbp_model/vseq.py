@@ -576,6 +576,19 @@ class AluCluster(ClusterPort):
     # Register views
     # ------------------------------------------------------------------------
 
+    def pending_counts(self, cycle):
+        """(bank, written, enter cycle, samples) of accepted steps of operations not yet settled."""
+        self.resolve(cycle)
+        for operation in self.operations[self.finished_upto:]:
+            if operation.is_config or operation.finished or operation.dropped_at is not None or operation.config_error:
+                continue
+            for access in operation.reads + operation.stores:
+                enter = access.cycle + ENTER_DELAY
+                if enter >= cycle or operation.cut is not None and access.cycle > operation.cut:
+                    continue
+                if self.ownership.owner(access.bank, enter) == self.OWNER:
+                    yield access.bank, access.kind != "read", enter, len(access.elements)
+
     def retired_before(self, cycle):
         return sum(1 for when, _ in self.retires if when < cycle) & MASK32
 

@@ -196,13 +196,20 @@ class Banks:
         events = self.write_events if written else self.read_events
         bisect.insort(events[bank], (cycle, samples))
 
-    def counter(self, bank, written, cycle):
-        """Count read in cycle; it holds the steps that entered the bank before cycle."""
+    def counter(self, bank, written, cycle, pending=()):
+        """Count read in cycle; it holds the steps that entered the bank before cycle.
+
+        pending holds (bank, written, enter cycle, samples) of steps whose
+        operation has not been settled yet.
+        """
         events = self.write_events if written else self.read_events
         base_cycle, base = self.count_writes.get((bank, written), (-1, 0))
         total = base
         for when, samples in events[bank]:
             if base_cycle <= when < cycle:
+                total += samples
+        for other_bank, other_written, when, samples in pending:
+            if (other_bank, other_written) == (bank, written) and base_cycle <= when < cycle:
                 total += samples
         return total & MASK32
 
@@ -230,6 +237,7 @@ class XbarRegisters(RegisterDevice):
     def __init__(self, ownership, banks):
         self.ownership = ownership
         self.banks = banks
+        self.clusters = lambda: []
 
     def offset(self, address):
         return address - REG_BASE - XBAR_PAGE * PAGE_BYTES
@@ -248,7 +256,8 @@ class XbarRegisters(RegisterDevice):
         slot = self.counter_slot(offset)
         if slot is None:
             return False, 0
-        return True, self.banks.counter(slot[0], slot[1], cycle)
+        pending = [count for cluster in self.clusters() for count in cluster.pending_counts(cycle)]
+        return True, self.banks.counter(slot[0], slot[1], cycle, pending)
 
     def write(self, address, value, cycle):
         offset = self.offset(address)
