@@ -1332,7 +1332,8 @@ allows 1. The rate is the largest of 4, 2, 1, 1/2, 1/4, 1/8 and 1/16
 elements per cycle that all of these hold for:
 
 * every stream of the operation allows it (A, B and S of element
-  operations, A and B of CORR);
+  operations, and only the read streams of CORR, CMAC, MAG2 and SEARCH,
+  whose S stream is paced by the dump rule below);
 * for CORR with a dump period P > 0 in ONE or TWO mode, the elements per
   step divide P, and rate x R / P <= c, where R is 8 in ONE mode and 16 in
   TWO mode and c is the rate the S stream allows;
