@@ -8,18 +8,18 @@ module mbp_cmac_lane_chk
 (
     input logic clk_i,
 
-    input logic                 load_1_i,
-    input logic                 load_2_i,
-    input logic                 load_3_i,
-    input logic                 acc_enable_i,
-    input logic                 acc_clear_i,
-    input logic  [SAMPLE_W-1:0] a_1_i,
-    input prod_t                prod_rr_i,
-    input wide_t                value_re_i,
-    input wide_t                value_im_i,
-    input wide_t                out_re_i,
-    input acc_t                 acc_re_i,
-    input acc_t                 acc_im_i
+    input logic                       load_1_i,
+    input logic                       load_2_i,
+    input logic                       load_3_i,
+    input logic                       acc_enable_i,
+    input logic                       acc_clear_i,
+    input logic        [SAMPLE_W-1:0] a_1_i,
+    input split_prod_t                prod_rr_i,
+    input wide_t                      value_re_i,
+    input wide_t                      value_im_i,
+    input wide_t                      out_re_i,
+    input acc_t                       acc_re_i,
+    input acc_t                       acc_im_i
 );
 
   // The lane has no reset, so the checks start once every register was loaded

@@ -128,27 +128,51 @@ module mbp_cmac
   // ==========================================================================
   // Stage 1 operand select
   // ==========================================================================
-  mac_ctl_t                               ctl_0;
-  logic     [MAC_LANES-1:0]               active_0;
-  logic     [MAC_LANES-1:0][SAMPLE_W-1:0] operand_x;
-  logic     [MAC_LANES-1:0][SAMPLE_W-1:0] operand_y;
-  logic     [MAC_LANES-1:0][SAMPLE_W-1:0] operand_a;
+
+  // The selects come from the decided step through a delay line of the load
+  // path's depth, so that no decode sits in front of the multipliers. They
+  // are one-hot, so each operand takes a single AND-OR level.
+  localparam int unsigned FEED_DEPTH = BANK_READ_LATENCY + 2;
+
+  logic     [FEED_DEPTH-2:0]               bfly_pipe_q;
+  logic     [FEED_DEPTH-2:0]               square_pipe_q;
+  logic                                    bfly_q;
+  logic                                    y_b_q;
+  logic                                    y_a_q;
+  mac_ctl_t                                ctl_0;
+  logic     [ MAC_LANES-1:0]               active_0;
+  logic     [ MAC_LANES-1:0][SAMPLE_W-1:0] operand_x;
+  logic     [ MAC_LANES-1:0][SAMPLE_W-1:0] operand_y;
+  logic     [ MAC_LANES-1:0][SAMPLE_W-1:0] operand_a;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      bfly_pipe_q   <= '0;
+      square_pipe_q <= '0;
+      bfly_q        <= 1'b0;
+      y_b_q         <= 1'b0;
+      y_a_q         <= 1'b0;
+    end else begin
+      bfly_pipe_q <= {bfly_pipe_q[FEED_DEPTH-3:0], HAS_BUTTERFLY && (step_i.op == 7'(MAC_BFLY))};
+      square_pipe_q <= {
+        square_pipe_q[FEED_DEPTH-3:0], (step_i.op == 7'(MAC_MAG2)) || (step_i.op == 7'(MAC_SEARCH))
+      };
+      bfly_q <= bfly_pipe_q[FEED_DEPTH-2];
+      y_b_q <= !bfly_pipe_q[FEED_DEPTH-2] && !square_pipe_q[FEED_DEPTH-2];
+      y_a_q <= !bfly_pipe_q[FEED_DEPTH-2] && square_pipe_q[FEED_DEPTH-2];
+    end
+  end
 
   assign ctl_0 = decode(lane_step_i);
 
   // Lanes 2b and 2b+1 both form butterfly b, one with the sum, one with the difference
   always_comb begin
     for (int unsigned l = 0; l < MAC_LANES; l++) begin
-      active_0[l]  = lane_mask_i[l];
-      operand_x[l] = lane_a_i[l];
-      operand_y[l] = ctl_0.square ? lane_a_i[l] : lane_b_i[l];
-      operand_a[l] = lane_a_i[l];
-      if (HAS_BUTTERFLY && (ctl_0.kind == MAC_KIND_BFLY)) begin
-        active_0[l]  = lane_mask_i[l/2];
-        operand_x[l] = lane_b_i[l/2];
-        operand_y[l] = twiddle_q[l/2];
-        operand_a[l] = lane_a_i[l/2];
-      end
+      active_0[l] = bfly_q ? lane_mask_i[l/2] : lane_mask_i[l];
+      operand_x[l] = ({SAMPLE_W{bfly_q}} & lane_b_i[l/2]) | ({SAMPLE_W{!bfly_q}} & lane_a_i[l]);
+      operand_y[l] = ({SAMPLE_W{bfly_q}} & twiddle_q[l/2]) | ({SAMPLE_W{y_a_q}} & lane_a_i[l]) |
+                     ({SAMPLE_W{y_b_q}} & lane_b_i[l]);
+      operand_a[l] = ({SAMPLE_W{bfly_q}} & lane_a_i[l/2]) | ({SAMPLE_W{!bfly_q}} & lane_a_i[l]);
     end
   end
 

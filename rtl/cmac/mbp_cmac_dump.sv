@@ -27,11 +27,28 @@ module mbp_cmac_dump
   // ==========================================================================
   // Helpers
   // ==========================================================================
+  // Four-lane sum. Two carry-save rows feed a carry-select add, because its
+  // halves still fit the cycle when synthesis builds them as ripple chains.
+  localparam int unsigned SPLIT_W = SUM_W / 2;
+  localparam int unsigned UPPER_W = SUM_W - SPLIT_W;
+
   function automatic sum_t lane_sum(input acc_t [MAC_LANES-1:0] acc);
-    sum_t sum;
-    sum = '0;
-    for (int unsigned l = 0; l < MAC_LANES; l++) sum += sum_t'(acc[l]);
-    return sum;
+    sum_t               sum0;
+    sum_t               carry0;
+    sum_t               sum1;
+    sum_t               carry1;
+    logic [  SPLIT_W:0] low;
+    logic [UPPER_W-1:0] upper;
+    logic [UPPER_W-1:0] upper_carried;
+    sum0 = sum_t'(acc[0]) ^ sum_t'(acc[1]) ^ sum_t'(acc[2]);
+    carry0 = ((sum_t'(acc[0]) & sum_t'(acc[1])) | (sum_t'(acc[0]) & sum_t'(acc[2])) |
+              (sum_t'(acc[1]) & sum_t'(acc[2]))) << 1;
+    sum1 = sum0 ^ carry0 ^ sum_t'(acc[3]);
+    carry1 = ((sum0 & carry0) | (sum0 & sum_t'(acc[3])) | (carry0 & sum_t'(acc[3]))) << 1;
+    low = {1'b0, sum1[SPLIT_W-1:0]} + {1'b0, carry1[SPLIT_W-1:0]};
+    upper = sum1[SUM_W-1:SPLIT_W] + carry1[SUM_W-1:SPLIT_W];
+    upper_carried = sum1[SUM_W-1:SPLIT_W] + carry1[SUM_W-1:SPLIT_W] + UPPER_W'(1);
+    return {low[SPLIT_W] ? upper_carried : upper, low[SPLIT_W-1:0]};
   endfunction
 
   // Arithmetic shift with the round-half-to-even increment beside it

@@ -32,6 +32,12 @@ module mbp_cmac_lane
     output logic [SAMPLE_W-1:0] result_o
 );
 
+  localparam int unsigned SPLIT_W = TERM_W / 2;
+  localparam int unsigned UPPER_W = TERM_W - SPLIT_W;
+  localparam int unsigned HIGH_W = MAC_ACC_W - TERM_W;
+  localparam logic [HIGH_W-1:0] HIGH_MAX = {1'b0, {(HIGH_W - 1) {1'b1}}};
+  localparam logic [HIGH_W-1:0] HIGH_MIN = {1'b1, {(HIGH_W - 1) {1'b0}}};
+
   // ==========================================================================
   // Helpers
   // ==========================================================================
@@ -45,15 +51,87 @@ module mbp_cmac_lane
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Saturating 40-bit update
+  // Saturating 40-bit update. The low part is a carry-select add of the
+  // term's width. The term moves the upper accumulator bits by one at most,
+  // so they are taken from the old value, one up or one down, and an overflow
+  // follows from those bits and the low carry.
   function automatic acc_update_t accumulate(input acc_t base, input term_t term);
-    logic signed [MAC_ACC_W:0] sum;
-    acc_update_t               update;
-    sum          = (MAC_ACC_W + 1)'(base) + (MAC_ACC_W + 1)'(term);
-    update.ovf   = (sum[MAC_ACC_W] != sum[MAC_ACC_W-1]);
-    update.value = sum[MAC_ACC_W-1:0];
-    if (update.ovf) update.value = sum[MAC_ACC_W] ? ACC_MIN : ACC_MAX;
+    logic        [ SPLIT_W:0] low;
+    logic        [ UPPER_W:0] middle;
+    logic        [ UPPER_W:0] middle_carried;
+    logic        [HIGH_W-1:0] high;
+    logic                     carry;
+    logic                     negative;
+    acc_update_t              update;
+    low = {1'b0, base[SPLIT_W-1:0]} + {1'b0, term[SPLIT_W-1:0]};
+    middle = {1'b0, base[TERM_W-1:SPLIT_W]} + {1'b0, term[TERM_W-1:SPLIT_W]};
+    middle_carried = {1'b0, base[TERM_W-1:SPLIT_W]} + {1'b0, term[TERM_W-1:SPLIT_W]} +
+                     (UPPER_W + 1)'(1);
+    if (low[SPLIT_W]) middle = middle_carried;
+    carry        = middle[UPPER_W];
+    high         = base[MAC_ACC_W-1:TERM_W];
+    negative     = term[TERM_W-1];
+    update.ovf   = 1'b0;
+    update.value = {high, middle[UPPER_W-1:0], low[SPLIT_W-1:0]};
+    if (carry && !negative) begin
+      update.value[MAC_ACC_W-1:TERM_W] = high + HIGH_W'(1);
+      if (high == HIGH_MAX) begin
+        update.ovf   = 1'b1;
+        update.value = ACC_MAX;
+      end
+    end else if (!carry && negative) begin
+      update.value[MAC_ACC_W-1:TERM_W] = high - HIGH_W'(1);
+      if (high == HIGH_MIN) begin
+        update.ovf   = 1'b1;
+        update.value = ACC_MIN;
+      end
+    end
     return update;
+  endfunction
+
+  // x times y as x times the high half of y and x times the low half
+  function automatic split_prod_t product(input part_t x, input part_t y);
+    split_prod_t result;
+    result.low  = x * $signed({1'b0, y[HALF_W-1:0]});
+    result.high = x * $signed(y[IQ_W-1:HALF_W]);
+    return result;
+  endfunction
+
+  // p + q or p - q from their partial products: three carry-save rows, the
+  // last one holding the carries of the negation, and a carry-select add
+  localparam int unsigned SUM_SPLIT_W = WIDE_W / 2;
+  localparam int unsigned SUM_UPPER_W = WIDE_W - SUM_SPLIT_W;
+
+  function automatic term_t add_products(input split_prod_t p, input split_prod_t q,
+                                         input logic subtract);
+    logic [     WIDE_W-1:0] row           [5];
+    logic [     WIDE_W-1:0] sum;
+    logic [     WIDE_W-1:0] carry;
+    logic [  SUM_SPLIT_W:0] low;
+    logic [SUM_UPPER_W-1:0] upper;
+    logic [SUM_UPPER_W-1:0] upper_carried;
+    row[0] = wide_t'(p.high) <<< HALF_W;
+    row[1] = wide_t'(p.low);
+    row[2] = wide_t'(q.high) <<< HALF_W;
+    row[3] = wide_t'(q.low);
+    row[4] = '0;
+    if (subtract) begin
+      row[2] = ~row[2];
+      row[3] = ~row[3];
+      row[4] = WIDE_W'(2);
+    end
+    sum   = row[0];
+    carry = row[1];
+    for (int unsigned i = 2; i < 5; i++) begin
+      logic [WIDE_W-1:0] next_sum;
+      next_sum = sum ^ carry ^ row[i];
+      carry    = ((sum & carry) | (sum & row[i]) | (carry & row[i])) << 1;
+      sum      = next_sum;
+    end
+    low = {1'b0, sum[SUM_SPLIT_W-1:0]} + {1'b0, carry[SUM_SPLIT_W-1:0]};
+    upper = sum[WIDE_W-1:SUM_SPLIT_W] + carry[WIDE_W-1:SUM_SPLIT_W];
+    upper_carried = sum[WIDE_W-1:SUM_SPLIT_W] + carry[WIDE_W-1:SUM_SPLIT_W] + SUM_UPPER_W'(1);
+    return term_t'({low[SUM_SPLIT_W] ? upper_carried : upper, low[SUM_SPLIT_W-1:0]});
   endfunction
 
   // sat16(rnd(value / 2^16)), round half to even
@@ -70,18 +148,18 @@ module mbp_cmac_lane
   // ==========================================================================
   // Stage 1 real products
   // ==========================================================================
-  prod_t                prod_rr_q;
-  prod_t                prod_qq_q;
-  prod_t                prod_rq_q;
-  prod_t                prod_qr_q;
-  logic  [SAMPLE_W-1:0] a_1_q;
+  split_prod_t                prod_rr_q;
+  split_prod_t                prod_qq_q;
+  split_prod_t                prod_rq_q;
+  split_prod_t                prod_qr_q;
+  logic        [SAMPLE_W-1:0] a_1_q;
 
   always_ff @(posedge clk_i) begin
     if (load_1_i) begin
-      prod_rr_q <= prod_t'(re_of(x_i)) * prod_t'(re_of(y_i));
-      prod_qq_q <= prod_t'(im_of(x_i)) * prod_t'(im_of(y_i));
-      prod_rq_q <= prod_t'(re_of(x_i)) * prod_t'(im_of(y_i));
-      prod_qr_q <= prod_t'(im_of(x_i)) * prod_t'(re_of(y_i));
+      prod_rr_q <= product(re_of(x_i), re_of(y_i));
+      prod_qq_q <= product(im_of(x_i), im_of(y_i));
+      prod_rq_q <= product(re_of(x_i), im_of(y_i));
+      prod_qr_q <= product(im_of(x_i), re_of(y_i));
       a_1_q     <= a_i;
     end
   end
@@ -99,11 +177,11 @@ module mbp_cmac_lane
 
   always_comb begin
     if (ctl_2_i.conj || ctl_2_i.square) begin
-      sum_re = term_t'(prod_rr_q) + term_t'(prod_qq_q);
-      sum_im = term_t'(prod_qr_q) - term_t'(prod_rq_q);
+      sum_re = add_products(prod_rr_q, prod_qq_q, 1'b0);
+      sum_im = add_products(prod_qr_q, prod_rq_q, 1'b1);
     end else begin
-      sum_re = term_t'(prod_rr_q) - term_t'(prod_qq_q);
-      sum_im = term_t'(prod_rq_q) + term_t'(prod_qr_q);
+      sum_re = add_products(prod_rr_q, prod_qq_q, 1'b1);
+      sum_im = add_products(prod_rq_q, prod_qr_q, 1'b0);
     end
 
     value_re = wide_t'(sum_re);

@@ -33,6 +33,18 @@ package mbp_cmac_pkg;
     acc_t value;
   } acc_update_t;
 
+  // A product as two partial products over the low and high halves of y,
+  // added in the next stage
+  localparam int unsigned HALF_W = IQ_W / 2;
+
+  typedef logic signed [IQ_W+HALF_W:0] low_prod_t;
+  typedef logic signed [IQ_W+HALF_W-1:0] high_prod_t;
+
+  typedef struct packed {
+    high_prod_t high;
+    low_prod_t  low;
+  } split_prod_t;
+
   // ==========================================================================
   // Lane controls, decoded once from the operation
   // ==========================================================================

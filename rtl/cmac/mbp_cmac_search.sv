@@ -30,27 +30,43 @@ module mbp_cmac_search
   // Stage 3 lane maximum
   // ==========================================================================
 
-  // A later lane replaces an earlier one only when strictly greater, so the
+  // A later value replaces an earlier one only when strictly greater, so the
   // earliest index wins a tie
-  function automatic peak_t pick(input peak_t early, input peak_t late, input logic late_valid);
-    return (late_valid && (late.magnitude > early.magnitude)) ? late : early;
+  function automatic peak_t pick(input peak_t early, input peak_t late);
+    return (late.magnitude > early.magnitude) ? late : early;
   endfunction
 
-  peak_t lane_peak [MAC_LANES];
-  peak_t pair_low;
-  peak_t pair_high;
-  peak_t step_peak;
+  // Every lane pair is compared at once, so that one compare sits on the
+  // path. Lane l wins when it is above every earlier active lane and at least
+  // as large as every later one.
+  peak_t                                lane_peak [MAC_LANES];
+  logic  [MAC_LANES-1:0][MAC_LANES-1:0] beats;
+  logic  [MAC_LANES-1:0]                wins;
+  peak_t                                step_peak;
 
   always_comb begin
     for (int unsigned l = 0; l < MAC_LANES; l++) begin
       lane_peak[l].magnitude = magnitude_i[l];
       lane_peak[l].index     = index_i + INDEX_W'(l);
+      for (int unsigned m = 0; m < MAC_LANES; m++) begin
+        beats[l][m] = (m < l) ? (magnitude_i[l] > magnitude_i[m]) :
+                                (magnitude_i[l] >= magnitude_i[m]);
+      end
+    end
+
+    for (int unsigned l = 0; l < MAC_LANES; l++) begin
+      wins[l] = (l == 0) || mask_i[l];
+      for (int unsigned m = 1; m < MAC_LANES; m++) begin
+        if ((m != l) && mask_i[m] && !beats[l][m]) wins[l] = 1'b0;
+      end
+      if ((l != 0) && !beats[l][0]) wins[l] = 1'b0;
+    end
+
+    step_peak = '0;
+    for (int unsigned l = 0; l < MAC_LANES; l++) begin
+      if (wins[l]) step_peak = step_peak | lane_peak[l];
     end
   end
-
-  assign pair_low  = pick(lane_peak[0], lane_peak[1], mask_i[1]);
-  assign pair_high = pick(lane_peak[2], lane_peak[3], mask_i[3]);
-  assign step_peak = pick(pair_low, pair_high, mask_i[2]);
 
   logic  cand_valid_q;
   logic  cand_first_q;
@@ -82,7 +98,7 @@ module mbp_cmac_search
 
   // Every SEARCH starts from maximum 0 at index 0
   assign running_base = cand_first_q ? '0 : running_q;
-  assign running_next = pick(running_base, cand_q, 1'b1);
+  assign running_next = pick(running_base, cand_q);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
