@@ -54,9 +54,10 @@ SYNTH_SDC      := syn/mbp_top.sdc
 SYNTH_DIR       = $(BUILD_DIR)/synth
 SYNTH_PATHS    := 10
 SYNTH_UNITS    := mbp_ctl=u_ctl mbp_vseq=u_alu.u_vseq mbp_vlsu=u_alu.u_vlsu mbp_calu=u_alu.u_calu \
+                  mbp_mac_cluster=u_mac mbp_vseq=u_mac/u_vseq mbp_vlsu=u_mac/u_vlsu mbp_cmac=u_mac/u_cmac \
                   mbp_mem=u_mem mbp_xbar=u_xbar mbp_dma=u_dma mbp_dma_host=u_host mbp_dma_mbx=u_mbx \
                   mbp_evt=u_evt mbp_regdec=u_regdec mbp_glb=u_glb
-SYNTH_KEEP     := $(foreach unit,$(SYNTH_UNITS),$(firstword $(subst =, ,$(unit))))
+SYNTH_KEEP     := $(sort $(foreach unit,$(SYNTH_UNITS),$(firstword $(subst =, ,$(unit)))))
 SYNTH_LIBS      = $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_, \
                       AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
                       OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib \
