@@ -9,16 +9,13 @@ package mbp_vseq_pkg;
   // Pipeline offsets from the decision cycle of a step
   // ==========================================================================
 
-  // A step is decided in cycle t and presented at the read ports in t+1.
-  // The MAC offsets are for the MAC cluster wrapper.
-  /* verilator lint_off UNUSEDPARAM */
+  // A step is decided in cycle t and presented at the read ports in t+1
   localparam int unsigned ALU_STORE_LAT = 7;
   localparam int unsigned ALU_UPDATE_LAT = 6;
   localparam int unsigned ALU_DUMP_LAT = 10;
   localparam int unsigned MAC_STORE_LAT = 9;
   localparam int unsigned MAC_UPDATE_LAT = 7;
   localparam int unsigned MAC_DUMP_LAT = 11;
-  /* verilator lint_on UNUSEDPARAM */
 
   localparam int unsigned COUNT_W = 5;
   localparam int unsigned DUMP_ENTRIES = 16;
