@@ -34,7 +34,8 @@ bind mbp_vseq mbp_vseq_retire #(
 );
 
 bind mbp_vlsu mbp_vlsu_chk #(
-    .LANES(LANES)
+    .LANES       (LANES),
+    .MAC_OPERANDS(MAC_OPERANDS)
 ) u_vlsu_chk (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),

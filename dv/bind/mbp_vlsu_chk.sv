@@ -5,7 +5,8 @@
 module mbp_vlsu_chk
   import mbp_pkg::*;
 #(
-    parameter int unsigned LANES = ALU_LANES
+    parameter int unsigned LANES = ALU_LANES,
+    parameter bit MAC_OPERANDS = 1'b0
 ) (
     input logic               clk_i,
     input logic               rst_ni,
@@ -106,15 +107,27 @@ module mbp_vlsu_chk
     else $error("vlsu: A lane %0d changed without read data", l);
   end
 
-  // B lanes carry the second operand only, element i of a B step
+  // B lanes carry the second operand only, element i of a B step. With the
+  // MAC operand map they also take A for a square and a twiddle for a
+  // butterfly, always in a cycle of A read data.
   for (genvar i = 0; i < SUBBLOCKS; i++) begin : g_lane_b
-    lane_b_holds :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
-        lane_b_i[i]
-    ) |-> $past(
-        b_rvalid_i && (32'(b_rcount_i) > i)
-    ))
-    else $error("vlsu: B lane %0d changed without an element of B read data", i);
+    if (MAC_OPERANDS) begin : g_mac
+      lane_b_holds :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+          lane_b_i[i]
+      ) |-> $past(
+          a_rvalid_i
+      ))
+      else $error("vlsu: MAC B lane %0d changed without read data", i);
+    end else begin : g_alu
+      lane_b_holds :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
+          lane_b_i[i]
+      ) |-> $past(
+          b_rvalid_i && (32'(b_rcount_i) > i)
+      ))
+      else $error("vlsu: B lane %0d changed without an element of B read data", i);
+    end
   end
 
 endmodule

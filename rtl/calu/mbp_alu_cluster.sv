@@ -19,21 +19,25 @@ module mbp_alu_cluster
     output logic irq_fault_o
 );
 
-  vstep_t                                    step;
-  logic                                      flush;
-  logic                                      halt;
-  logic                                      refused;
-  logic        [  ITCM_AW-1:0]               refused_pc;
-  logic                                      reads_left;
-  logic        [ ALU_ACCS-1:0]               acc_ovf;
-  logic        [ ALU_ACCS-1:0]               acc_ovf_clear;
-  logic                                      lane_valid;
-  vstep_t                                    lane_step;
-  step_codes_t                               lane_codes;
-  logic        [ALU_LANES-1:0]               lane_mask;
-  logic        [ALU_LANES-1:0][SAMPLE_W-1:0] lane_a;
-  logic        [SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_b;
-  vstore_t                                   store;
+  vstep_t                                        step;
+  logic                                          flush;
+  logic                                          halt;
+  logic                                          refused;
+  logic        [      ITCM_AW-1:0]               refused_pc;
+  logic                                          reads_left;
+  logic        [     ALU_ACCS-1:0]               acc_ovf;
+  logic        [     ALU_ACCS-1:0]               acc_ovf_clear;
+  logic                                          lane_valid;
+  vstep_t                                        lane_step;
+  step_codes_t                                   lane_codes;
+  logic        [    ALU_LANES-1:0]               lane_mask;
+  logic        [    ALU_LANES-1:0][SAMPLE_W-1:0] lane_a;
+  logic        [    SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_b;
+  // Butterfly operands exist only in the MAC load path
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] lane_bfly_a;
+  /* verilator lint_on UNUSEDSIGNAL */
+  vstore_t                                       store;
 
   mbp_vseq #(
       .IS_MAC    (1'b0),
@@ -75,6 +79,8 @@ module mbp_alu_cluster
       .lane_mask_o (lane_mask),
       .lane_a_o    (lane_a),
       .lane_b_o    (lane_b),
+      .twiddle_i   ('0),
+      .lane_c_o    (lane_bfly_a),
       .store_i     (store),
       .refused_o   (refused),
       .refused_pc_o(refused_pc),

@@ -25,6 +25,10 @@ module mbp_cmac
     input logic   [MAC_LANES-1:0][SAMPLE_W-1:0] lane_a_i,
     input logic   [SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_b_i,
 
+    // Butterfly A operands, and the twiddles for the load path one cycle ahead
+    input  logic [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] lane_bfly_a_i,
+    output logic [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] twiddle_o,
+
     // Element results and dump results toward the S port
     output vstore_t store_o,
 
@@ -42,8 +46,6 @@ module mbp_cmac
     output logic               irq_fifo_o
 );
 
-  localparam int unsigned BFLY_PER_STEP = MAC_LANES / 2;
-
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic mac_ctl_t decode(input vstep_t step);
     mac_ctl_t ctl;
@@ -59,10 +61,9 @@ module mbp_cmac
   // ==========================================================================
   // Twiddles, looked up while the step's data is read
   // ==========================================================================
-  logic [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] twiddle_q;
   // Read by the bound checker without the butterfly
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                   twiddle_load;
+  logic twiddle_load;
   /* verilator lint_on UNUSEDSIGNAL */
 
   if (HAS_BUTTERFLY) begin : g_twiddle
@@ -71,7 +72,6 @@ module mbp_cmac
     logic [BFLY_PER_STEP-1:0][TWIDDLE_AW-1:0] index_next;
     logic [ LOOKUP_DEPTH-1:0]                 index_valid_q;
     logic [BFLY_PER_STEP-1:0][TWIDDLE_AW-1:0] index_q       [LOOKUP_DEPTH];
-    logic [BFLY_PER_STEP-1:0][  SAMPLE_W-1:0] twiddle;
 
     // k = rev_s(n mod 2^s) x 2^(9-s) keeps the top s bits of the 9-bit reversal
     always_comb begin
@@ -105,15 +105,11 @@ module mbp_cmac
     for (genvar b = 0; b < BFLY_PER_STEP; b++) begin : g_rom
       mbp_cmac_twiddle u_rom (
           .index_i  (index_q[LOOKUP_DEPTH-1][b]),
-          .twiddle_o(twiddle[b])
+          .twiddle_o(twiddle_o[b])
       );
     end
 
     assign twiddle_load = index_valid_q[LOOKUP_DEPTH-1];
-
-    always_ff @(posedge clk_i) begin
-      if (twiddle_load) twiddle_q <= twiddle;
-    end
   end else begin : g_no_twiddle
     // The step record feeds only the twiddle lookup
     /* verilator lint_off UNUSEDSIGNAL */
@@ -121,58 +117,28 @@ module mbp_cmac
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign step_unused  = step_i;
-    assign twiddle_q    = '0;
+    assign twiddle_o    = '0;
     assign twiddle_load = 1'b0;
   end
 
   // ==========================================================================
-  // Stage 1 operand select
+  // Stage 1 operands
   // ==========================================================================
 
-  // The selects come from the decided step through a delay line of the load
-  // path's depth, so that no decode sits in front of the multipliers. They
-  // are one-hot, so each operand takes a single AND-OR level.
-  localparam int unsigned FEED_DEPTH = BANK_READ_LATENCY + 2;
+  // The load path holds the multiplier operands, so the products start from
+  // registers. Lanes 2b and 2b+1 both form butterfly b, one with the sum, one
+  // with the difference.
+  mac_ctl_t                               ctl_0;
+  logic     [MAC_LANES-1:0]               active_0;
+  logic     [MAC_LANES-1:0][SAMPLE_W-1:0] operand_a;
 
-  logic     [FEED_DEPTH-2:0]               bfly_pipe_q;
-  logic     [FEED_DEPTH-2:0]               square_pipe_q;
-  logic                                    bfly_q;
-  logic                                    y_b_q;
-  logic                                    y_a_q;
-  mac_ctl_t                                ctl_0;
-  logic     [ MAC_LANES-1:0]               active_0;
-  logic     [ MAC_LANES-1:0][SAMPLE_W-1:0] operand_x;
-  logic     [ MAC_LANES-1:0][SAMPLE_W-1:0] operand_y;
-  logic     [ MAC_LANES-1:0][SAMPLE_W-1:0] operand_a;
+  assign ctl_0    = decode(lane_step_i);
+  assign active_0 = lane_mask_i;
 
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      bfly_pipe_q   <= '0;
-      square_pipe_q <= '0;
-      bfly_q        <= 1'b0;
-      y_b_q         <= 1'b0;
-      y_a_q         <= 1'b0;
-    end else begin
-      bfly_pipe_q <= {bfly_pipe_q[FEED_DEPTH-3:0], HAS_BUTTERFLY && (step_i.op == 7'(MAC_BFLY))};
-      square_pipe_q <= {
-        square_pipe_q[FEED_DEPTH-3:0], (step_i.op == 7'(MAC_MAG2)) || (step_i.op == 7'(MAC_SEARCH))
-      };
-      bfly_q <= bfly_pipe_q[FEED_DEPTH-2];
-      y_b_q <= !bfly_pipe_q[FEED_DEPTH-2] && !square_pipe_q[FEED_DEPTH-2];
-      y_a_q <= !bfly_pipe_q[FEED_DEPTH-2] && square_pipe_q[FEED_DEPTH-2];
-    end
-  end
-
-  assign ctl_0 = decode(lane_step_i);
-
-  // Lanes 2b and 2b+1 both form butterfly b, one with the sum, one with the difference
   always_comb begin
     for (int unsigned l = 0; l < MAC_LANES; l++) begin
-      active_0[l] = bfly_q ? lane_mask_i[l/2] : lane_mask_i[l];
-      operand_x[l] = ({SAMPLE_W{bfly_q}} & lane_b_i[l/2]) | ({SAMPLE_W{!bfly_q}} & lane_a_i[l]);
-      operand_y[l] = ({SAMPLE_W{bfly_q}} & twiddle_q[l/2]) | ({SAMPLE_W{y_a_q}} & lane_a_i[l]) |
-                     ({SAMPLE_W{y_b_q}} & lane_b_i[l]);
-      operand_a[l] = ({SAMPLE_W{bfly_q}} & lane_a_i[l/2]) | ({SAMPLE_W{!bfly_q}} & lane_a_i[l]);
+      operand_a[l] = lane_a_i[l];
+      if (HAS_BUTTERFLY && (ctl_0.kind == MAC_KIND_BFLY)) operand_a[l] = lane_bfly_a_i[l/2];
     end
   end
 
@@ -253,8 +219,8 @@ module mbp_cmac
     ) u_lane (
         .clk_i       (clk_i),
         .load_1_i    (lane_valid_i && active_0[l]),
-        .x_i         (operand_x[l]),
-        .y_i         (operand_y[l]),
+        .x_i         (lane_a_i[l]),
+        .y_i         (lane_b_i[l]),
         .a_i         (operand_a[l]),
         .load_2_i    (valid_1_q && active_1_q[l]),
         .ctl_2_i     (ctl_1_q),

@@ -21,24 +21,26 @@ module mbp_mac_cluster
     output logic irq_fifo_o
 );
 
-  vstep_t                                    step;
-  logic                                      flush;
-  logic                                      halt;
-  logic                                      refused;
-  logic        [  ITCM_AW-1:0]               refused_pc;
-  logic                                      reads_left;
-  logic        [MAC_LANES-1:0]               acc_ovf;
-  logic        [MAC_LANES-1:0]               acc_ovf_clear;
-  logic                                      lane_valid;
-  vstep_t                                    lane_step;
+  vstep_t                                        step;
+  logic                                          flush;
+  logic                                          halt;
+  logic                                          refused;
+  logic        [      ITCM_AW-1:0]               refused_pc;
+  logic                                          reads_left;
+  logic        [    MAC_LANES-1:0]               acc_ovf;
+  logic        [    MAC_LANES-1:0]               acc_ovf_clear;
+  logic                                          lane_valid;
+  vstep_t                                        lane_step;
   // MAC operations take no codes
   /* verilator lint_off UNUSEDSIGNAL */
-  step_codes_t                               lane_codes;
+  step_codes_t                                   lane_codes;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic        [MAC_LANES-1:0]               lane_mask;
-  logic        [MAC_LANES-1:0][SAMPLE_W-1:0] lane_a;
-  logic        [SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_b;
-  vstore_t                                   store;
+  logic        [    MAC_LANES-1:0]               lane_mask;
+  logic        [    MAC_LANES-1:0][SAMPLE_W-1:0] lane_a;
+  logic        [    SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_b;
+  logic        [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] lane_bfly_a;
+  logic        [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] twiddle;
+  vstore_t                                       store;
 
   // ==========================================================================
   // Register page, shared by the sequencer and the result FIFO
@@ -98,7 +100,8 @@ module mbp_mac_cluster
   );
 
   mbp_vlsu #(
-      .LANES(MAC_LANES)
+      .LANES       (MAC_LANES),
+      .MAC_OPERANDS(1'b1)
   ) u_vlsu (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -115,6 +118,8 @@ module mbp_mac_cluster
       .lane_mask_o (lane_mask),
       .lane_a_o    (lane_a),
       .lane_b_o    (lane_b),
+      .twiddle_i   (twiddle),
+      .lane_c_o    (lane_bfly_a),
       .store_i     (store),
       .refused_o   (refused),
       .refused_pc_o(refused_pc),
@@ -133,6 +138,8 @@ module mbp_mac_cluster
       .lane_mask_i    (lane_mask),
       .lane_a_i       (lane_a),
       .lane_b_i       (lane_b),
+      .lane_bfly_a_i  (lane_bfly_a),
+      .twiddle_o      (twiddle),
       .store_o        (store),
       .acc_ovf_clear_i(acc_ovf_clear),
       .acc_ovf_o      (acc_ovf),

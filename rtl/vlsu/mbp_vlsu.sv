@@ -6,7 +6,8 @@ module mbp_vlsu
   import mbp_pkg::*;
   import mbp_vseq_pkg::*;
 #(
-    parameter int unsigned LANES = ALU_LANES
+    parameter int unsigned LANES        = ALU_LANES,
+    parameter bit          MAC_OPERANDS = 1'b0
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,6 +29,12 @@ module mbp_vlsu
     output logic        [    LANES-1:0]               lane_mask_o,
     output logic        [    LANES-1:0][SAMPLE_W-1:0] lane_a_o,
     output logic        [SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_b_o,
+
+    // Butterfly twiddles in, their A operands out (MAC operand map only)
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] twiddle_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] lane_c_o,
 
     // Results from the datapath, presented at S in the next cycle
     input vstore_t store_i,
@@ -159,8 +166,13 @@ module mbp_vlsu
   // Lane input registers
   // ==========================================================================
 
-  // Lanes load only for the elements of a step, so idle lanes keep their value
+  // Lanes load only for the elements of a step, so idle lanes keep their value.
+  // With the MAC operand map the lanes hold the multiplier operands: A and B,
+  // A twice for MAG2 and SEARCH, and B with its twiddle for butterfly b in
+  // lanes 2b and 2b+1.
   logic                           capture;
+  logic                           mac_square;
+  logic                           mac_bfly;
   logic [LANES-1:0]               load_a;
   logic [ HALF-1:0]               load_b;
   logic [LANES-1:0]               mask_next;
@@ -169,6 +181,9 @@ module mbp_vlsu
 
   // Data arriving in the fault cycle is still taken
   assign capture = step_3_q.valid;
+  assign mac_square = MAC_OPERANDS &&
+                      ((step_3_q.op == 7'(MAC_MAG2)) || (step_3_q.op == 7'(MAC_SEARCH)));
+  assign mac_bfly = MAC_OPERANDS && (step_3_q.op == 7'(MAC_BFLY));
 
   always_comb begin
     load_a    = '0;
@@ -201,11 +216,20 @@ module mbp_vlsu
         for (int unsigned i = 0; i < HALF; i++) begin
           if (i < 32'(step_3_q.count)) begin
             load_a[i]    = 1'b1;
-            load_b[i]    = step_3_q.use_b;
+            load_b[i]    = step_3_q.use_b || mac_square;
             mask_next[i] = 1'b1;
           end
           next_a[i] = port_a.rdata[i];
-          next_b[i] = port_b.rdata[i];
+          next_b[i] = mac_square ? port_a.rdata[i] : port_b.rdata[i];
+        end
+        if (mac_bfly) begin
+          for (int unsigned l = 0; l < HALF; l++) begin
+            load_a[l]    = (l / 2 < 32'(step_3_q.count));
+            load_b[l]    = (l / 2 < 32'(step_3_q.count));
+            mask_next[l] = (l / 2 < 32'(step_3_q.count));
+            next_a[l]    = port_b.rdata[l/2];
+            next_b[l]    = twiddle_i[l/2];
+          end
         end
       end
     endcase
@@ -218,6 +242,16 @@ module mbp_vlsu
     for (int unsigned i = 0; i < HALF; i++) begin
       if (capture && load_b[i]) lane_b_o[i] <= next_b[i];
     end
+  end
+
+  if (MAC_OPERANDS) begin : g_bfly_a
+    always_ff @(posedge clk_i) begin
+      for (int unsigned b = 0; b < BFLY_PER_STEP; b++) begin
+        if (capture && mac_bfly && (b < 32'(step_3_q.count))) lane_c_o[b] <= port_a.rdata[b];
+      end
+    end
+  end else begin : g_no_bfly_a
+    assign lane_c_o = '0;
   end
 
   always_ff @(posedge clk_i) begin

@@ -26,6 +26,7 @@ package mbp_vseq_pkg;
   localparam int unsigned TWIDDLE_AW = 9;
   localparam int unsigned BFLY_BASE_LSB = 16;
   localparam int unsigned BFLY_STAGE_MAX = 9;
+  localparam int unsigned BFLY_PER_STEP = SUBBLOCKS / 2;
 
   // ==========================================================================
   // Codes of one step, element position by accumulator

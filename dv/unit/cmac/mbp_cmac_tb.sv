@@ -59,6 +59,46 @@ module mbp_cmac_tb;
     step.valid = feed_now.valid;
   end
 
+  // Operand map of the MAC load path, taken with the twiddles one cycle
+  // before the lanes see it. Idle lanes hold.
+  logic [    MAC_LANES-1:0]               lane_mask;
+  logic [    MAC_LANES-1:0][SAMPLE_W-1:0] lane_x;
+  logic [    SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_y;
+  logic [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] lane_bfly_a;
+  logic [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] twiddle;
+
+  always_ff @(posedge clk) begin
+    if (feed_q[FEED_DELAY-2].valid) begin
+      feed_t       feed;
+      int unsigned count;
+      logic        bfly;
+      logic        square;
+      feed   = feed_q[FEED_DELAY-2];
+      count  = 32'(feed.step.count);
+      bfly   = (feed.step.op == 7'(MAC_BFLY));
+      square = (feed.step.op == 7'(MAC_MAG2)) || (feed.step.op == 7'(MAC_SEARCH));
+      for (int unsigned l = 0; l < MAC_LANES; l++) begin
+        if (bfly) begin
+          lane_mask[l] <= (l / 2 < count);
+          if (l / 2 < count) begin
+            lane_x[l] <= feed.b[l/2];
+            lane_y[l] <= twiddle[l/2];
+          end
+        end else begin
+          lane_mask[l] <= (l < count);
+          if (l < count) begin
+            lane_x[l] <= feed.a[l];
+            if (square) lane_y[l] <= feed.a[l];
+            else if (feed.step.use_b) lane_y[l] <= feed.b[l];
+          end
+        end
+      end
+      for (int unsigned b = 0; b < BFLY_PER_STEP; b++) begin
+        if (bfly && (b < count)) lane_bfly_a[b] <= feed.a[b];
+      end
+    end
+  end
+
   mbp_cmac #(
       .HAS_BUTTERFLY(1'b1)
   ) u_dut (
@@ -68,9 +108,11 @@ module mbp_cmac_tb;
       .step_i         (step),
       .lane_valid_i   (feed_q[FEED_DELAY-1].valid),
       .lane_step_i    (feed_q[FEED_DELAY-1].step),
-      .lane_mask_i    (feed_q[FEED_DELAY-1].mask),
-      .lane_a_i       (feed_q[FEED_DELAY-1].a),
-      .lane_b_i       (feed_q[FEED_DELAY-1].b),
+      .lane_mask_i    (lane_mask),
+      .lane_a_i       (lane_x),
+      .lane_b_i       (lane_y),
+      .lane_bfly_a_i  (lane_bfly_a),
+      .twiddle_o      (twiddle),
       .store_o        (store),
       .acc_ovf_clear_i(acc_ovf_clear),
       .acc_ovf_o      (acc_ovf),
