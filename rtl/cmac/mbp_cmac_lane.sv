@@ -214,22 +214,24 @@ module mbp_cmac_lane
   // ==========================================================================
   acc_t        acc_re_q;
   acc_t        acc_im_q;
-  acc_t        base_re;
-  acc_t        base_im;
+  acc_t        next_re;
+  acc_t        next_im;
   acc_update_t update_re;
   acc_update_t update_im;
 
-  assign base_re   = acc_clear_i ? '0 : acc_re_q;
-  assign base_im   = acc_clear_i ? '0 : acc_im_q;
-  assign update_re = accumulate(base_re, term_t'(value_re_q));
-  assign update_im = accumulate(base_im, term_t'(value_im_q));
-  assign acc_ovf_o = acc_enable_i && (update_re.ovf || update_im.ovf);
+  // A clear picks the bare term after the add instead of zeroing its input,
+  // so that the clear's fan-out to every accumulator bit runs beside the add
+  assign update_re = accumulate(acc_re_q, term_t'(value_re_q));
+  assign update_im = accumulate(acc_im_q, term_t'(value_im_q));
+  assign next_re   = acc_clear_i ? acc_t'(term_t'(value_re_q)) : update_re.value;
+  assign next_im   = acc_clear_i ? acc_t'(term_t'(value_im_q)) : update_im.value;
+  assign acc_ovf_o = acc_enable_i && !acc_clear_i && (update_re.ovf || update_im.ovf);
 
   // Accumulators are datapath state, cleared by CLR and dumps only
   always_ff @(posedge clk_i) begin
     if (acc_enable_i) begin
-      acc_re_q <= update_re.value;
-      acc_im_q <= update_im.value;
+      acc_re_q <= next_re;
+      acc_im_q <= next_im;
     end else if (acc_clear_i) begin
       acc_re_q <= '0;
       acc_im_q <= '0;
