@@ -100,8 +100,8 @@ module mbp_cmac_fifo
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       reg_rdata_o <= '0;
-    end else if (reg_req_i && !reg_we_i && reg_hit_o) begin
-      reg_rdata_o <= read_value;
+    end else begin
+      reg_rdata_o <= (reg_req_i && !reg_we_i && reg_hit_o) ? read_value : '0;
     end
   end
 

@@ -48,10 +48,10 @@ module mbp_mac_cluster
   mbp_regbus_if seq_regs ();
 
   logic               fifo_hit;
-  logic               fifo_read_q;
   logic [   XLEN-1:0] fifo_rdata;
   logic [PAGE_AW-1:0] reg_offset;
 
+  // Each side's read data is zero unless it answered the read
   assign reg_offset     = regs.addr[PAGE_AW-1:0];
   assign seq_regs.req   = regs.req && !fifo_hit;
   assign seq_regs.we    = regs.we;
@@ -59,15 +59,7 @@ module mbp_mac_cluster
   assign seq_regs.addr  = regs.addr;
   assign seq_regs.wdata = regs.wdata;
   assign regs.err       = seq_regs.err;
-  assign regs.rdata     = fifo_read_q ? fifo_rdata : seq_regs.rdata;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      fifo_read_q <= 1'b0;
-    end else if (regs.req && !regs.we) begin
-      fifo_read_q <= fifo_hit;
-    end
-  end
+  assign regs.rdata     = seq_regs.rdata | fifo_rdata;
 
   // ==========================================================================
   // Sequencer, load paths and datapath

@@ -876,6 +876,9 @@ module mbp_vseq
       regs.rdata <= '0;
     end else if (regs.req && !regs.we) begin
       regs.rdata <= reg_known ? reg_value : '0;
+    end else if (IS_MAC) begin
+      // The MAC page ORs in the result FIFO's read data
+      regs.rdata <= '0;
     end
   end
 
