@@ -117,6 +117,19 @@ negations, then accumulates with 32-bit saturation. Dumps pass through a lane
 adder, a rounding shifter and a saturator into a small store buffer, which
 drains into the S port at the stream's own rate.
 
+In the MAC cluster the load path fills the lane registers with the
+multiplier operands themselves: A and B, A twice for MAG2 and SEARCH, and
+for a butterfly its B with the twiddle that the datapath looked up from the
+step record while the data was read. Each lane forms its four real products
+as two partial products each, adds them in carry-save rows with a
+carry-select adder, and accumulates in 40 bits, where the upper bits move by
+one at most and are taken from the old value. Butterflies add the scaled A in
+the same stage, and a last stage rounds and saturates every element result.
+SEARCH compares all lane pairs at once and keeps its running maximum in the
+next cycle, which is the cycle of its retire and its push into the
+eight-entry result FIFO. Dumps sum the four lanes in carry-save form, then
+shift, round and saturate one result.
+
 Sample memory and crossbar
 ==========================
 
