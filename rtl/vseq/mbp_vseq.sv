@@ -222,8 +222,7 @@ module mbp_vseq
     end
     info.log_e = (rate <= 3'd2) ? 2'(3'd2 - rate) : 2'd0;
     info.log_k = (rate <= 3'd2) ? 3'd0 : rate - 3'd2;
-    info.dump_len = (log_r > {1'b0, info.log_c}) ? COUNT_W'(1) << (log_r - {1'b0, info.log_c}) :
-                                                   COUNT_W'(1);
+    info.dump_len = IS_MAC ? COUNT_W'(1) : COUNT_W'(1) << (log_r - {1'b0, info.log_c});
 
     // Butterflies run at two per cycle whatever the streams allow
     bfly_bad = bfly && ((cfg.log_a == 2'd0) || (cfg.log_b == 2'd0) || (cfg.log_c != 2'd2) ||
