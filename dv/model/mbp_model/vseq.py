@@ -413,9 +413,19 @@ class AluCluster(ClusterPort):
         return min(visible) if visible else None
 
     def clear_fault(self, cycle):
+        """CLEAR written in cycle; it acts in max(cycle + 1, q + 4), q the last read step up to F."""
+        self.resolve(cycle)
         for fault in self.faults:
-            if fault["cleared"] is None and fault["visible"] <= cycle + 1:
-                fault["cleared"] = cycle + 1
+            if fault["cleared"] is not None or fault["cut"] >= cycle:
+                continue
+            reads = [
+                access.cycle
+                for operation in self.operations
+                if not operation.is_config and operation.dropped_at is None
+                for access in operation.reads
+                if access.cycle <= fault["cut"]
+            ]
+            fault["cleared"] = max(cycle + 1, max(reads, default=cycle - 3) + 4)
 
     # ------------------------------------------------------------------------
     # Data path

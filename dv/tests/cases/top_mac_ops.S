@@ -6,7 +6,7 @@
 
         .equ    LOAD_LIST,      0x00001000
         .equ    SAVE_LIST,      0x00001100
-        .equ    OPS,            28
+        .equ    OPS,            32
 
         .text
         .globl  main
@@ -123,6 +123,23 @@ main:
         li      a1, 0
         VMAC    MOP_CMAC, MAC_CLR | MAC_CONJ
 
+# CMAC at rate 4 into a stride-4 dump stream: the dumps alone pace the rate
+        VMCFG   CFG_POST, POST(16, 17)
+        VMCFG   CFG_A0, DESC0(1400, 0, LINEAR, 1)
+        VMCFG   CFG_B0, DESC0(1400, 1, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(500, 6, LINEAR, 4)
+        li      a0, 64
+        li      a1, 1
+        VMAC    MOP_CMAC, MAC_CLR
+
+# CMAC at rate 2 with period 2 into a stride-4 stream, one dump a cycle
+        VMCFG   CFG_POST, POST(2, 16)
+        VMCFG   CFG_A0, DESC0(1500, 0, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(600, 6, LINEAR, 4)
+        li      a0, 40
+        li      a1, 0
+        VMAC    MOP_CMAC, MAC_CLR | MAC_CONJ
+
 # MAG2 over 4096 samples with shift 4 and one dump
         VMCFG   CFG_POST, POST(4096, 24)
         VMCFG   CFG_A0, DESC0(0, 1, LINEAR, 1)
@@ -176,6 +193,18 @@ main:
         VMCFG   CFG_S0, DESC0(600, 7, LINEAR, 1)
         li      a0, 256
         li      a1, BFLY_OPERAND(5, 256)
+        VMAC    MOP_BFLY, 0
+
+# Stage 1 with CONJ on extremes: twiddles W(0) and the exact conjugate of W(256)
+        VMCFG   CFG_A0, DESC0(100, 3, LINEAR, 1)
+        VMCFG   CFG_B0, DESC0(200, 2, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(1200, 7, LINEAR, 1)
+        li      a0, 40
+        li      a1, BFLY_OPERAND(1, 0)
+        VMAC    MOP_BFLY, MAC_CONJ
+        VMCFG   CFG_S0, DESC0(1300, 7, LINEAR, 1)
+        li      a0, 40
+        li      a1, BFLY_OPERAND(1, 1)
         VMAC    MOP_BFLY, 0
 
 # CMUL of full length into bank 5

@@ -52,6 +52,11 @@ main:
         li      a0, 25
         VMAC    MOP_SEARCH, 0
 
+# Queue level and BUSY while the searches run
+        li      t0, MBP_VSEQ_STATUS(MBP_VMAC_BASE)
+        lw      t1, 0(t0)
+        lw      t2, 0(t0)
+
 # The level as each push lands, read in consecutive polls
         li      s4, 0
         li      t2, 8
