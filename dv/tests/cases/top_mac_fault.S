@@ -133,6 +133,81 @@ poll_done:
         lw      t1, 0(t0)
         EXPECT  t1, 1, 27
 
+# Dump stream on the A bank with L < P, and a period above 4096: both
+# configuration errors
+        csrsi   mstatus, MSTATUS_MIE
+        VMCFG   CFG_A0, DESC0(0, 0, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(100, 0, LINEAR, 1)
+        VMCFG   CFG_POST, POST(16, 0)
+        li      a0, 8
+        li      a1, 0
+        la      s3, short_done
+short_op:
+        VMAC    MOP_CMAC, 0
+1:      j       1b
+short_done:
+        EXPECT  s5, STATUS_CONFIG, 28
+        la      t6, short_op
+        EXPECT_REG s6, t6, 29
+        VMCFG   CFG_S0, DESC0(100, 2, LINEAR, 1)
+        VMCFG   CFG_POST, POST(4097, 0)
+        la      s3, period_done
+period_op:
+        VMAC    MOP_MAG2, 0
+1:      j       1b
+period_done:
+        EXPECT  s5, STATUS_CONFIG, 30
+        la      t6, period_op
+        EXPECT_REG s6, t6, 31
+        csrci   mstatus, MSTATUS_MIE
+        VMCFG   CFG_POST, POST(0, 0)
+
+# Illegal encodings: product shifts above 4 for CMAC and MAG2 only, modifier
+# bits 4:2, a configuration index above 6, funct3 2
+        la      s3, shift_done
+        li      a1, 5
+shift_op:
+        VMAC    MOP_CMAC, 0
+        li      a0, 32
+        j       mbp_exit
+shift_done:
+        EXPECT  s4, CAUSE_ILLEGAL, 33
+        la      t6, shift_op
+        EXPECT_REG s7, t6, 34
+        la      s3, mag_done
+        li      a1, 7
+        VMAC    MOP_MAG2, 0
+        li      a0, 35
+        j       mbp_exit
+mag_done:
+        EXPECT  s4, CAUSE_ILLEGAL, 36
+        VMAC    MOP_SEARCH, 0
+        VMAC    MOP_COPY, 0
+        la      s3, mods_done
+        li      a1, 0
+        VMAC    MOP_CMUL, 4
+        li      a0, 37
+        j       mbp_exit
+mods_done:
+        EXPECT  s4, CAUSE_ILLEGAL, 38
+        la      s3, index_done
+        .insn r 0x2b, 1, 7, x0, a1, x0
+        li      a0, 39
+        j       mbp_exit
+index_done:
+        EXPECT  s4, CAUSE_ILLEGAL, 40
+        la      s3, funct3_done
+        .insn r 0x2b, 2, 0, x0, a0, a1
+        li      a0, 41
+        j       mbp_exit
+funct3_done:
+        EXPECT  s4, CAUSE_ILLEGAL, 42
+        WAIT_MAC_RETIRED 3
+        li      t0, MBP_EVT_IRQ_STATUS
+        lw      t1, 0(t0)
+        andi    t1, t1, MBP_IRQ_MAC_FAULT
+        EXPECT  t1, MBP_IRQ_MAC_FAULT, 43
+
 # Results out
         li      t0, MBP_GLB_STATUS
         lw      t1, 0(t0)

@@ -6,7 +6,7 @@
 
         .equ    LOAD_LIST,      0x00001000
         .equ    SAVE_LIST,      0x00001100
-        .equ    OPS,            32
+        .equ    OPS,            35
 
         .text
         .globl  main
@@ -95,6 +95,22 @@ main:
         li      a0, 40
         li      a1, 0
         VMAC    MOP_CMAC, 0
+
+# MAG2 leaves acc.Q alone, so its dump carries the CMAC's Q part
+        VMCFG   CFG_POST, POST(0, 0)
+        VMCFG   CFG_A0, DESC0(1600, 0, LINEAR, 1)
+        VMCFG   CFG_B0, DESC0(1600, 1, LINEAR, 1)
+        li      a0, 24
+        li      a1, 2
+        VMAC    MOP_CMAC, MAC_CLR
+        VMCFG   CFG_POST, POST(12, 18)
+        VMCFG   CFG_A0, DESC0(1700, 2, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(56, 6, LINEAR, 1)
+        li      a0, 12
+        li      a1, 7
+        VMAC    MOP_SEARCH, 0
+        li      a1, 1
+        VMAC    MOP_MAG2, MAC_CONJ
 
 # CMAC at rate 1 from strides 2 and 4, period 3, stride-4 dumps
         VMCFG   CFG_POST, POST(3, 16)
@@ -230,7 +246,7 @@ main:
         WAIT_MAC_RETIRED OPS
         li      t0, MBP_VMAC_RES_STATUS
         lw      s2, 0(t0)
-        EXPECT  s2, 3, 5
+        EXPECT  s2, 4, 5
         li      t0, MBP_VMAC_RES_MAX
         li      t1, MBP_VMAC_RES_INDEX
         lw      s3, 0(t0)
@@ -239,6 +255,8 @@ main:
         lw      s6, 0(t1)
         lw      s7, 0(t0)
         lw      s8, 0(t1)
+        lw      s9, 0(t0)
+        lw      s10, 0(t1)
         lw      s9, 0(t0)
         lw      s10, 0(t1)
         li      t0, MBP_VMAC_RES_STATUS
