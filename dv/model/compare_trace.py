@@ -14,6 +14,13 @@ class TraceError(Exception):
     pass
 
 
+def unknown_or_hex(word):
+    """A value with X or Z bits stays text, so it differs from every number."""
+    if set(word.lower()) - set("0123456789abcdefxz"):
+        raise ValueError(word)
+    return int(word, 16) if set(word.lower()) <= set("0123456789abcdef") else word.lower()
+
+
 def read_trace(path):
     commits = []
     with open(path, encoding="ascii", errors="replace") as trace:
@@ -25,7 +32,7 @@ def read_trace(path):
             if len(words) != 5:
                 raise TraceError(f"{path}:{number}: expected PC INSN RD VALUE CYCLE, found '{line}'")
             try:
-                values = (int(words[0], 16), int(words[1], 16), int(words[2], 10), int(words[3], 16), int(words[4], 10))
+                values = (int(words[0], 16), int(words[1], 16), int(words[2], 10), unknown_or_hex(words[3]), int(words[4], 10))
             except ValueError:
                 raise TraceError(f"{path}:{number}: cannot read '{line}'") from None
             commits.append((number, values))
@@ -40,7 +47,8 @@ def read_trace(path):
 
 def show(values):
     pc, insn, rd, value, cycle = values
-    return f"{pc:08x} {insn:08x} {rd:2d} {value:08x} {cycle}"
+    value = value if isinstance(value, str) else f"{value:08x}"
+    return f"{pc:08x} {insn:08x} {rd:2d} {value} {cycle}"
 
 
 def main():

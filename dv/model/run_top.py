@@ -121,8 +121,8 @@ class MeasuredCommits:
                     continue
                 if len(fields) != 5:
                     raise ValueError(f"{path}:{line_number}: expected PC INSN RD VALUE CYCLE")
-                pc, insn, rd, value, cycle = (int(fields[0], 16), int(fields[1], 16), int(fields[2]),
-                                              int(fields[3], 16), int(fields[4]))
+                pc, insn, rd, cycle = int(fields[0], 16), int(fields[1], 16), int(fields[2]), int(fields[4])
+                value = int(fields[3], 16) if set(fields[3].lower()) <= set("0123456789abcdef") else None
                 if previous is None or cycle < previous:
                     self.segments.append({})
                 self.segments[-1][cycle] = (pc, insn, rd, value)
