@@ -208,6 +208,28 @@ funct3_done:
         andi    t1, t1, MBP_IRQ_MAC_FAULT
         EXPECT  t1, MBP_IRQ_MAC_FAULT, 43
 
+# A refused S step and a refused A step in one cycle: the COPY starts right
+# after the CMUL's seventh and last read, so its first read meets the CMUL's
+# first store. The fault PC is the CMUL's, the older operation.
+        csrsi   mstatus, MSTATUS_MIE
+        VMCFG   CFG_A0, DESC0(0, 0, LINEAR, 1)
+        VMCFG   CFG_B0, DESC0(0, 1, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(0, 7, LINEAR, 1)
+        li      a0, 28
+        li      a1, 0
+        la      s3, both_done
+both_op:
+        VMAC    MOP_CMUL, 0
+        VMCFG   CFG_A0, DESC0(0, 6, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(0, 2, LINEAR, 1)
+        VMAC    MOP_COPY, 0
+1:      j       1b
+both_done:
+        csrci   mstatus, MSTATUS_MIE
+        EXPECT  s5, STATUS_REFUSED, 44
+        la      t6, both_op
+        EXPECT_REG s6, t6, 45
+
 # Results out
         li      t0, MBP_GLB_STATUS
         lw      t1, 0(t0)
