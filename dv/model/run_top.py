@@ -12,8 +12,9 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from mbp_model import iss, xbar  # noqa: E402
+from mbp_model import cmac, iss, xbar  # noqa: E402
 from mbp_model.ctl_timing import Commit, Controller, ModelError  # noqa: E402
+from mbp_model.evt import EventPage, ExternalLine  # noqa: E402
 from mbp_model.dma import Dma, DmaModelError, SystemMemory, read_rows, ROW_BYTES  # noqa: E402
 from mbp_model.glb import Global  # noqa: E402
 from mbp_model.mbx import Mailbox  # noqa: E402
@@ -170,8 +171,9 @@ class TopModel:
         self.registers = iss.SpecRegisters()
         self.ownership = xbar.Ownership()
         self.banks = xbar.Banks()
+        self.evt = EventPage(self.registers, before_read=lambda cycle: self.mac.advance_fifo(cycle))
         self.alu = AluCluster(self.ownership, self.banks)
-        self.mac = MacCluster(self.ownership, self.banks, self.raise_event)
+        self.mac = MacCluster(self.ownership, self.banks, self.evt.raise_timed)
         self.join_clusters()
         self.dma = Dma(
             memory,
@@ -193,6 +195,7 @@ class TopModel:
         )
         self.glb.core_reset = False
         self.registers.attach(0, self.glb)
+        self.registers.attach(1, self.evt)
         xbar_page = xbar.XbarRegisters(self.ownership, self.banks)
         xbar_page.clusters = lambda: [self.alu, self.mac]
         self.registers.attach(2, xbar_page)
@@ -207,6 +210,13 @@ class TopModel:
         self.alu.peers = [self.mac]
         self.mac.peers = [self.alu]
 
+    def mac_event_cycles(self, cycle):
+        """Cycles of known MAC faults and of SEARCH pushes still to come."""
+        cycles = [fault["visible"] for fault in self.mac.faults]
+        cycles += [when for when, _, _ in self.mac.pushes[self.mac.fifo_upto:]]
+        cycles += [operation.retire for operation in self.mac.operations if not operation.is_config and operation.op == cmac.OP_SEARCH and operation.retire]
+        return cycles
+
     def resolve_clusters(self, cycle):
         self.alu.resolve(cycle)
         self.mac.resolve(cycle)
@@ -214,6 +224,7 @@ class TopModel:
     def new_controller(self, data):
         clusters = {iss.ALU: self.alu, iss.MAC: self.mac}
         scenario = Scenario(max_cycles=self.max_cycles, build=self.build)
+        scenario.irq_ext = ExternalLine(self.evt, lambda cycle: self.mac.advance_fifo(cycle), self.mac_event_cycles)
         return Controller(self.words, data, scenario, device=self.registers, clusters=clusters)
 
     def raise_event(self, bit, cycle):
@@ -259,7 +270,7 @@ class TopModel:
             self.mailbox.h2c[index] = number(value)
 
         self.alu = AluCluster(self.ownership, self.banks)
-        self.mac = MacCluster(self.ownership, self.banks, self.raise_event)
+        self.mac = MacCluster(self.ownership, self.banks, self.evt.raise_timed)
         self.join_clusters()
         self.registers.attach(4, VseqRegisters(self.alu))
         self.registers.attach(5, VmacRegisters(self.mac))

@@ -7,6 +7,9 @@
         .equ    LOAD_LIST,      0x00001000
         .equ    RESULTS,        0x00011000
         .equ    OPS,            11
+        .equ    MEIE,           0x800
+        .equ    MSTATUS_MIE,    0x8
+        .equ    CAUSE_EXTERNAL, 0x8000000B
 
         .text
         .globl  main
@@ -110,6 +113,55 @@ main:
         li      t0, MBP_VSEQ_RETIRED(MBP_VMAC_BASE)
         lw      t1, 0(t0)
         EXPECT  t1, OPS, 10
+
+# MAC_FIFO as the controller's external interrupt: the ninth of nine searches
+# drops and the handler is entered a fixed number of cycles later
+        la      t0, handler
+        csrw    mtvec, t0
+        li      t0, MBP_EVT_IRQ_STATUS
+        li      t1, MBP_IRQ_MAC_FIFO
+        sw      t1, 0(t0)
+        li      t0, MBP_EVT_IRQ_EN_CTL
+        sw      t1, 0(t0)
+        li      t0, MEIE
+        csrs    mie, t0
+        csrsi   mstatus, MSTATUS_MIE
+        li      a0, 2
+        la      s3, fifo_irq_done
+        .rept   9
+        VMAC    MOP_SEARCH, 0
+        .endr
+        li      s5, 0
+1:      addi    s5, s5, 1
+        j       1b
+fifo_irq_done:
+        EXPECT  s4, CAUSE_EXTERNAL, 11
+        EXPECT  s6, 0x108, 12
+        li      t0, MBP_EVT_IRQ_STATUS
+        lw      t1, 0(t0)
+        srli    t1, t1, 11
+        andi    t1, t1, 1
+        EXPECT  t1, 0, 13
+        li      t0, MBP_VSEQ_RETIRED(MBP_VMAC_BASE)
+        lw      t1, 0(t0)
+        EXPECT  t1, OPS + 9, 14
         li      a0, 1
         mv      ra, s0
         ret
+
+# Record the cause, the loop count and the FIFO status, clear the source and
+# its enable, and resume at s3
+handler:
+        csrr    s4, mcause
+        csrr    s7, mepc
+        li      t0, MBP_VMAC_RES_STATUS
+        lw      s6, 0(t0)
+        li      t1, 0x100
+        sw      t1, 0(t0)
+        li      t0, MBP_EVT_IRQ_STATUS
+        li      t1, MBP_IRQ_MAC_FIFO
+        sw      t1, 0(t0)
+        li      t0, MBP_EVT_IRQ_EN_CTL
+        sw      zero, 0(t0)
+        csrw    mepc, s3
+        mret
