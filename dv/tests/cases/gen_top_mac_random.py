@@ -5,10 +5,14 @@
 
 import argparse
 import json
+import os
 import random
+import sys
 
-from gen_top_random import descriptor
-from gen_top_random import operation as alu_operation
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+from gen_top_random import descriptor  # noqa: E402
+from gen_top_random import operation as alu_operation  # noqa: E402
 
 ALU_BANKS = range(0, 4)
 MAC_BANKS = range(4, 8)
