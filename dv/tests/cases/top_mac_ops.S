@@ -6,7 +6,7 @@
 
         .equ    LOAD_LIST,      0x00001000
         .equ    SAVE_LIST,      0x00001100
-        .equ    OPS,            28
+        .equ    OPS,            35
 
         .text
         .globl  main
@@ -96,6 +96,22 @@ main:
         li      a1, 0
         VMAC    MOP_CMAC, 0
 
+# MAG2 leaves acc.Q alone, so its dump carries the CMAC's Q part
+        VMCFG   CFG_POST, POST(0, 0)
+        VMCFG   CFG_A0, DESC0(1600, 0, LINEAR, 1)
+        VMCFG   CFG_B0, DESC0(1600, 1, LINEAR, 1)
+        li      a0, 24
+        li      a1, 2
+        VMAC    MOP_CMAC, MAC_CLR
+        VMCFG   CFG_POST, POST(12, 18)
+        VMCFG   CFG_A0, DESC0(1700, 2, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(56, 6, LINEAR, 1)
+        li      a0, 12
+        li      a1, 7
+        VMAC    MOP_SEARCH, 0
+        li      a1, 1
+        VMAC    MOP_MAG2, MAC_CONJ
+
 # CMAC at rate 1 from strides 2 and 4, period 3, stride-4 dumps
         VMCFG   CFG_POST, POST(3, 16)
         VMCFG   CFG_A0, DESC0(1100, 0, LINEAR, 2)
@@ -120,6 +136,23 @@ main:
         VMCFG   CFG_B0, DESC0(1300, 1, LINEAR, 5)
         VMCFG   CFG_S0, DESC0(300, 6, LINEAR, 1)
         li      a0, 64
+        li      a1, 0
+        VMAC    MOP_CMAC, MAC_CLR | MAC_CONJ
+
+# CMAC at rate 4 into a stride-4 dump stream: the dumps alone pace the rate
+        VMCFG   CFG_POST, POST(16, 17)
+        VMCFG   CFG_A0, DESC0(1400, 0, LINEAR, 1)
+        VMCFG   CFG_B0, DESC0(1400, 1, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(500, 6, LINEAR, 4)
+        li      a0, 64
+        li      a1, 1
+        VMAC    MOP_CMAC, MAC_CLR
+
+# CMAC at rate 2 with period 2 into a stride-4 stream, one dump a cycle
+        VMCFG   CFG_POST, POST(2, 16)
+        VMCFG   CFG_A0, DESC0(1500, 0, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(600, 6, LINEAR, 4)
+        li      a0, 40
         li      a1, 0
         VMAC    MOP_CMAC, MAC_CLR | MAC_CONJ
 
@@ -178,6 +211,18 @@ main:
         li      a1, BFLY_OPERAND(5, 256)
         VMAC    MOP_BFLY, 0
 
+# Stage 1 with CONJ on extremes: twiddles W(0) and the exact conjugate of W(256)
+        VMCFG   CFG_A0, DESC0(100, 3, LINEAR, 1)
+        VMCFG   CFG_B0, DESC0(200, 2, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(1200, 7, LINEAR, 1)
+        li      a0, 40
+        li      a1, BFLY_OPERAND(1, 0)
+        VMAC    MOP_BFLY, MAC_CONJ
+        VMCFG   CFG_S0, DESC0(1300, 7, LINEAR, 1)
+        li      a0, 40
+        li      a1, BFLY_OPERAND(1, 1)
+        VMAC    MOP_BFLY, 0
+
 # CMUL of full length into bank 5
         VMCFG   CFG_A0, DESC0(0, 0, LINEAR, 1)
         VMCFG   CFG_B0, DESC0(0, 1, LINEAR, 1)
@@ -201,7 +246,7 @@ main:
         WAIT_MAC_RETIRED OPS
         li      t0, MBP_VMAC_RES_STATUS
         lw      s2, 0(t0)
-        EXPECT  s2, 3, 5
+        EXPECT  s2, 4, 5
         li      t0, MBP_VMAC_RES_MAX
         li      t1, MBP_VMAC_RES_INDEX
         lw      s3, 0(t0)
@@ -210,6 +255,8 @@ main:
         lw      s6, 0(t1)
         lw      s7, 0(t0)
         lw      s8, 0(t1)
+        lw      s9, 0(t0)
+        lw      s10, 0(t1)
         lw      s9, 0(t0)
         lw      s10, 0(t1)
         li      t0, MBP_VMAC_RES_STATUS
