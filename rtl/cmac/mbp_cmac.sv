@@ -163,13 +163,15 @@ module mbp_cmac
   logic                      acc_clear_q;
   logic                      dump_q;
 
+  // The clear is held in reset, so the accumulators, which have no reset of
+  // their own, are cleared by every hard or core reset
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       valid_1_q    <= 1'b0;
       valid_2_q    <= 1'b0;
       valid_3_q    <= 1'b0;
       acc_enable_q <= '0;
-      acc_clear_q  <= 1'b0;
+      acc_clear_q  <= 1'b1;
       dump_q       <= 1'b0;
     end else begin
       valid_1_q <= lane_valid_i;
