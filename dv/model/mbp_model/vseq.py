@@ -413,9 +413,19 @@ class AluCluster(ClusterPort):
         return min(visible) if visible else None
 
     def clear_fault(self, cycle):
+        """CLEAR written in cycle; it acts in max(cycle + 1, q + 4), q the last read step up to F."""
+        self.resolve(cycle)
         for fault in self.faults:
-            if fault["cleared"] is None and fault["visible"] <= cycle + 1:
-                fault["cleared"] = cycle + 1
+            if fault["cleared"] is not None or fault["cut"] >= cycle:
+                continue
+            reads = [
+                access.cycle
+                for operation in self.operations
+                if not operation.is_config and operation.dropped_at is None
+                for access in operation.reads
+                if access.cycle <= fault["cut"]
+            ]
+            fault["cleared"] = max(cycle + 1, max(reads, default=cycle - 3) + 4)
 
     # ------------------------------------------------------------------------
     # Data path
@@ -446,8 +456,10 @@ class AluCluster(ClusterPort):
                 if self.operations[self.finished_upto] is operation:
                     self.finished_upto += 1
                 continue
+            # A fault found later has F >= bound + 2 (a configuration error)
+            # and can still keep an operation from retiring up to F + 1.
             last = max([access.cycle for access in operation.reads + operation.stores] + [operation.start])
-            if not final and operation.cut is None and last > bound:
+            if not final and operation.cut is None and (last > bound or operation.retire > bound + 3):
                 return
             if not operation.config_error:
                 for peer in self.peers:
@@ -528,7 +540,7 @@ class AluCluster(ClusterPort):
             step = n // operation.per_step
             if not used(step):
                 break
-            before = accumulators.overflow
+            accumulators.overflow = 0
             update_cycle = operation.start + UPDATE_OFFSET + step * operation.interval
             if mode == calu.LOAD_BCAST:
                 line = line[1:] + [load("A", n)]
@@ -545,8 +557,8 @@ class AluCluster(ClusterPort):
                     sample = calu.unpack(word)
                     for index in range(calu.ACCUMULATORS):
                         accumulators.add(lane, index, calu.rotate(sample, codes[index]))
-            if accumulators.overflow != before:
-                self.overflow_events.append((update_cycle, accumulators.overflow & ~before))
+            if accumulators.overflow:
+                self.overflow_events.append((update_cycle, accumulators.overflow))
 
             # Dumps after this element
             if period == 0 or "S" not in operation.streams:
@@ -574,6 +586,19 @@ class AluCluster(ClusterPort):
     # Register views
     # ------------------------------------------------------------------------
 
+    def pending_counts(self, cycle):
+        """(bank, written, enter cycle, samples) of accepted steps of operations not yet settled."""
+        self.resolve(cycle)
+        for operation in self.operations[self.finished_upto:]:
+            if operation.is_config or operation.finished or operation.dropped_at is not None or operation.config_error:
+                continue
+            for access in operation.reads + operation.stores:
+                enter = access.cycle + ENTER_DELAY
+                if enter >= cycle or operation.cut is not None and access.cycle > operation.cut:
+                    continue
+                if self.ownership.owner(access.bank, enter) == self.OWNER:
+                    yield access.bank, access.kind != "read", enter, len(access.elements)
+
     def retired_before(self, cycle):
         return sum(1 for when, _ in self.retires if when < cycle) & MASK32
 
@@ -581,7 +606,7 @@ class AluCluster(ClusterPort):
         for operation in self.operations:
             if operation.entry.cycle >= cycle or operation.dropped_at is not None and operation.dropped_at < cycle:
                 continue
-            end = operation.start if operation.is_config else operation.retire
+            end = operation.start if operation.is_config or operation.retire is None else operation.retire
             if operation.cut is not None:
                 end = min(end, operation.cut)
             if cycle <= end:
