@@ -87,6 +87,14 @@ module mbp_cgen
     write_2_q.shift <= write_1_q.shift;
   end
 
+  // The inverse series of a written polynomial, for the jumps
+  series_t write_2_series_q;
+
+  always_ff @(posedge clk_i) begin
+    write_2_series_q <=
+        inverse_series(aligned_q(write_1_q.data[LFSR_W-1:0], write_1_q.low, write_1_q.shift));
+  end
+
   // Jump polynomials are only read by jumps, so they are kept as written
   lfsr_t [NUM_CTX-1:0] jump_a_q;
   lfsr_t [NUM_CTX-1:0] jump_b_q;
@@ -109,6 +117,8 @@ module mbp_cgen
   lfsr_t    [NUM_CTX-1:0] low_b;
   shift_t   [NUM_CTX-1:0] shift_a;
   shift_t   [NUM_CTX-1:0] shift_b;
+  series_t  [NUM_CTX-1:0] series_a;
+  series_t  [NUM_CTX-1:0] series_b;
   lfsr_t    [NUM_CTX-1:0] state_a;
   lfsr_t    [NUM_CTX-1:0] state_b;
   ovsf_t    [NUM_CTX-1:0] counter;
@@ -130,6 +140,7 @@ module mbp_cgen
         .write_data_i  (write_2_q.data[WRITE_W-1:0]),
         .write_low_i   (write_2_q.low),
         .write_shift_i (write_2_q.shift),
+        .write_series_i(write_2_series_q),
         .jump_i        (land && (land_ctx == CTX_W'(c))),
         .jump_state_a_i(land_a),
         .jump_state_b_i(land_b),
@@ -140,6 +151,8 @@ module mbp_cgen
         .low_b_o       (low_b[c]),
         .shift_a_o     (shift_a[c]),
         .shift_b_o     (shift_b[c]),
+        .series_a_o    (series_a[c]),
+        .series_b_o    (series_b[c]),
         .state_a_o     (state_a[c]),
         .state_b_o     (state_b[c]),
         .counter_o     (counter[c])
@@ -152,43 +165,32 @@ module mbp_cgen
   // Settings as written
   // ==========================================================================
 
-  // Reads and jumps see the writes of m-1 and m-2 that are still on their way
+  // Reads see the writes of m-1 and m-2 that are still on their way
   ctx_cfg_t view;
-  lfsr_t    view_low_a;
-  lfsr_t    view_low_b;
-  shift_t   view_shift_a;
-  shift_t   view_shift_b;
 
   always_comb begin
-    view         = ctx_cfg[bus_ctx];
-    view_low_a   = low_a[bus_ctx];
-    view_low_b   = low_b[bus_ctx];
-    view_shift_a = shift_a[bus_ctx];
-    view_shift_b = shift_b[bus_ctx];
+    view = ctx_cfg[bus_ctx];
     for (int unsigned age = 2; age >= 1; age--) begin
-      cwrite_t pending;
-      pending = (age == 2) ? write_2_q : write_1_q;
-      if (pending.valid && (pending.ctx == bus_ctx)) begin
-        unique case (pending.creg)
-          CREG_POLY_A: begin
-            view.poly_a  = pending.data[LFSR_W-1:0];
-            view_low_a   = pending.low;
-            view_shift_a = pending.shift;
-          end
-          CREG_POLY_B: begin
-            view.poly_b  = pending.data[LFSR_W-1:0];
-            view_low_b   = pending.low;
-            view_shift_b = pending.shift;
-          end
-          CREG_MASK_AI: view.mask_ai = pending.data[LFSR_W-1:0];
-          CREG_MASK_BI: view.mask_bi = pending.data[LFSR_W-1:0];
-          CREG_MASK_AQ: view.mask_aq = pending.data[LFSR_W-1:0];
-          CREG_MASK_BQ: view.mask_bq = pending.data[LFSR_W-1:0];
+      logic  valid;
+      creg_e creg;
+      lfsr_t data;
+      valid = (age == 2) ? (write_2_q.valid && (write_2_q.ctx == bus_ctx)) :
+          (write_1_q.valid && (write_1_q.ctx == bus_ctx));
+      creg = (age == 2) ? write_2_q.creg : write_1_q.creg;
+      data = (age == 2) ? write_2_q.data[LFSR_W-1:0] : write_1_q.data[LFSR_W-1:0];
+      if (valid) begin
+        unique case (creg)
+          CREG_POLY_A: view.poly_a = data;
+          CREG_POLY_B: view.poly_b = data;
+          CREG_MASK_AI: view.mask_ai = data;
+          CREG_MASK_BI: view.mask_bi = data;
+          CREG_MASK_AQ: view.mask_aq = data;
+          CREG_MASK_BQ: view.mask_bq = data;
           CREG_OVSF: begin
-            view.code   = pending.data[OVSF_CODE_LSB+:OVSF_W];
-            view.log_sf = pending.data[OVSF_LOG_SF_LSB+:LOG_SF_W];
+            view.code   = data[OVSF_CODE_LSB+:OVSF_W];
+            view.log_sf = data[OVSF_LOG_SF_LSB+:LOG_SF_W];
           end
-          CREG_CFG: view.cfg = pending.data[CFG_W-1:0];
+          CREG_CFG: view.cfg = data[CFG_W-1:0];
           default: ;
         endcase
       end
@@ -198,9 +200,51 @@ module mbp_cgen
   // ==========================================================================
   // Jumps
   // ==========================================================================
-  logic jump_start;
 
-  assign jump_start = bus.req && bus.we && known && (bus_reg == CREG_JUMP_N);
+  // The rows are planned in the cycle after the jump's write. The settings
+  // written in the cycle before the jump are then still in the pipeline.
+  logic                  jump_start;
+  logic      [CTX_W-1:0] plan_ctx;
+  jump_src_t             plan_src_a;
+  jump_src_t             plan_src_b;
+  logic                  plan_pending;
+
+  assign jump_start   = bus.req && bus.we && known && (bus_reg == CREG_JUMP_N);
+  assign plan_pending = write_2_q.valid && (write_2_q.ctx == plan_ctx);
+
+  always_comb begin
+    plan_src_a.poly   = ctx_cfg[plan_ctx].poly_a;
+    plan_src_a.low    = low_a[plan_ctx];
+    plan_src_a.shift  = shift_a[plan_ctx];
+    plan_src_a.fib    = ctx_cfg[plan_ctx].cfg[CFG_FIB_A];
+    plan_src_a.series = series_a[plan_ctx];
+    plan_src_b.poly   = ctx_cfg[plan_ctx].poly_b;
+    plan_src_b.low    = low_b[plan_ctx];
+    plan_src_b.shift  = shift_b[plan_ctx];
+    plan_src_b.fib    = ctx_cfg[plan_ctx].cfg[CFG_FIB_B];
+    plan_src_b.series = series_b[plan_ctx];
+    if (plan_pending) begin
+      unique case (write_2_q.creg)
+        CREG_POLY_A: begin
+          plan_src_a.poly   = write_2_q.data[LFSR_W-1:0];
+          plan_src_a.low    = write_2_q.low;
+          plan_src_a.shift  = write_2_q.shift;
+          plan_src_a.series = write_2_series_q;
+        end
+        CREG_POLY_B: begin
+          plan_src_b.poly   = write_2_q.data[LFSR_W-1:0];
+          plan_src_b.low    = write_2_q.low;
+          plan_src_b.shift  = write_2_q.shift;
+          plan_src_b.series = write_2_series_q;
+        end
+        CREG_CFG: begin
+          plan_src_a.fib = write_2_q.data[CFG_FIB_A];
+          plan_src_b.fib = write_2_q.data[CFG_FIB_B];
+        end
+        default: ;
+      endcase
+    end
+  end
 
   mbp_cgen_jump u_jump (
       .clk_i     (clk_i),
@@ -208,16 +252,11 @@ module mbp_cgen
       .start_i   (jump_start),
       .ctx_i     (bus_ctx),
       .chips_i   (bus.wdata[OVSF_W-1:0]),
-      .poly_a_i  (view.poly_a),
-      .poly_b_i  (view.poly_b),
-      .low_a_i   (view_low_a),
-      .low_b_i   (view_low_b),
-      .shift_a_i (view_shift_a),
-      .shift_b_i (view_shift_b),
-      .fib_a_i   (view.cfg[CFG_FIB_A]),
-      .fib_b_i   (view.cfg[CFG_FIB_B]),
-      .jump_a_i  (jump_a_q[bus_ctx]),
-      .jump_b_i  (jump_b_q[bus_ctx]),
+      .plan_ctx_o(plan_ctx),
+      .src_a_i   (plan_src_a),
+      .src_b_i   (plan_src_b),
+      .jump_a_i  (jump_a_q[plan_ctx]),
+      .jump_b_i  (jump_b_q[plan_ctx]),
       .advance_i (code.advance),
       .count_i   (code.count),
       .land_o    (land),

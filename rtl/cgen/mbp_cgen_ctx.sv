@@ -14,11 +14,12 @@ module mbp_cgen_ctx
     input logic [STEP_COUNT_W-1:0] count_i,
 
     // Register write in its apply cycle
-    input logic                 write_i,
-    input creg_e                write_reg_i,
-    input logic   [WRITE_W-1:0] write_data_i,
-    input lfsr_t                write_low_i,
-    input shift_t               write_shift_i,
+    input logic                  write_i,
+    input creg_e                 write_reg_i,
+    input logic    [WRITE_W-1:0] write_data_i,
+    input lfsr_t                 write_low_i,
+    input shift_t                write_shift_i,
+    input series_t               write_series_i,
 
     // Jump landing in this cycle, the step's advance included
     input logic  jump_i,
@@ -32,6 +33,8 @@ module mbp_cgen_ctx
     output lfsr_t                         low_b_o,
     output shift_t                        shift_a_o,
     output shift_t                        shift_b_o,
+    output series_t                       series_a_o,
+    output series_t                       series_b_o,
     output lfsr_t                         state_a_o,
     output lfsr_t                         state_b_o,
     output ovsf_t                         counter_o
@@ -48,6 +51,8 @@ module mbp_cgen_ctx
   lfsr_t    low_b_q;
   shift_t   shift_a_q;
   shift_t   shift_b_q;
+  series_t  series_a_q;
+  series_t  series_b_q;
   lfsr_t    state_a_q;
   lfsr_t    state_b_q;
   ovsf_t    counter_q;
@@ -151,14 +156,16 @@ module mbp_cgen_ctx
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      cfg_q     <= '0;
-      low_a_q   <= '0;
-      low_b_q   <= '0;
-      shift_a_q <= shift_t'(LFSR_W);
-      shift_b_q <= shift_t'(LFSR_W);
-      state_a_q <= '0;
-      state_b_q <= '0;
-      counter_q <= '0;
+      cfg_q      <= '0;
+      low_a_q    <= '0;
+      low_b_q    <= '0;
+      shift_a_q  <= shift_t'(LFSR_W);
+      shift_b_q  <= shift_t'(LFSR_W);
+      series_a_q <= series_t'(1);
+      series_b_q <= series_t'(1);
+      state_a_q  <= '0;
+      state_b_q  <= '0;
+      counter_q  <= '0;
     end else begin
       state_a_q <= jump_i ? jump_state_a_i : next_a;
       state_b_q <= jump_i ? jump_state_b_i : next_b;
@@ -169,11 +176,13 @@ module mbp_cgen_ctx
             cfg_q.poly_a <= write_data_i[LFSR_W-1:0];
             low_a_q      <= write_low_i;
             shift_a_q    <= write_shift_i;
+            series_a_q   <= write_series_i;
           end
           CREG_POLY_B: begin
             cfg_q.poly_b <= write_data_i[LFSR_W-1:0];
             low_b_q      <= write_low_i;
             shift_b_q    <= write_shift_i;
+            series_b_q   <= write_series_i;
           end
           CREG_STATE_A: state_a_q <= write_data_i[LFSR_W-1:0];
           CREG_STATE_B: state_b_q <= write_data_i[LFSR_W-1:0];
@@ -193,13 +202,15 @@ module mbp_cgen_ctx
     end
   end
 
-  assign cfg_o     = cfg_q;
-  assign low_a_o   = low_a_q;
-  assign low_b_o   = low_b_q;
-  assign shift_a_o = shift_a_q;
-  assign shift_b_o = shift_b_q;
-  assign state_a_o = state_a_q;
-  assign state_b_o = state_b_q;
-  assign counter_o = counter_q;
+  assign cfg_o      = cfg_q;
+  assign low_a_o    = low_a_q;
+  assign low_b_o    = low_b_q;
+  assign shift_a_o  = shift_a_q;
+  assign shift_b_o  = shift_b_q;
+  assign series_a_o = series_a_q;
+  assign series_b_o = series_b_q;
+  assign state_a_o  = state_a_q;
+  assign state_b_o  = state_b_q;
+  assign counter_o  = counter_q;
 
 endmodule

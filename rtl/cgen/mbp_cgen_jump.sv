@@ -9,22 +9,19 @@ module mbp_cgen_jump
     input logic clk_i,
     input logic rst_ni,
 
-    // Jump written in this cycle, with the settings written before it
-    input logic               start_i,
-    input logic   [CTX_W-1:0] ctx_i,
-    input ovsf_t              chips_i,
-    input lfsr_t              poly_a_i,
-    input lfsr_t              poly_b_i,
-    input lfsr_t              low_a_i,
-    input lfsr_t              low_b_i,
-    input shift_t             shift_a_i,
-    input shift_t             shift_b_i,
-    input logic               fib_a_i,
-    input logic               fib_b_i,
-    input lfsr_t              jump_a_i,
-    input lfsr_t              jump_b_i,
+    // Jump written in this cycle
+    input logic              start_i,
+    input logic  [CTX_W-1:0] ctx_i,
+    input ovsf_t             chips_i,
 
-    // Landing two cycles later, on the state and step of that cycle
+    // Settings of the planned context as written before its jump
+    output logic      [CTX_W-1:0] plan_ctx_o,
+    input  jump_src_t             src_a_i,
+    input  jump_src_t             src_b_i,
+    input  lfsr_t                 jump_a_i,
+    input  lfsr_t                 jump_b_i,
+
+    // Landing, on the state and step of that cycle
     input  logic                     advance_i,
     input  logic  [STEP_COUNT_W-1:0] count_i,
     output logic                     land_o,
@@ -42,78 +39,72 @@ module mbp_cgen_jump
 
   typedef lfsr_t [ROWS-1:0] row_set_t;
 
-  // The rows are built with bit d-1 moved to the top bit, so that every
-  // Galois step tests a fixed bit. The landing shifts back.
   typedef struct packed {
-    lfsr_t  jump_top;
-    lfsr_t  q_top;
-    lfsr_t  low;
-    shift_t shift;
-    logic   fib;
-    logic   hold;
-  } jump_prep_t;
-
-  typedef struct packed {
-    logic [ROWS-2:0] tops;
-    jump_prep_t      prep;
+    row_set_t rows;
+    lfsr_t    low;
+    shift_t   shift;
+    logic     fib;
+    logic     hold;
   } jump_plan_t;
 
   // ==========================================================================
-  // Alignment, in the cycle of the write
+  // Write cycle
   // ==========================================================================
-  function automatic jump_prep_t prepare(input lfsr_t poly, input lfsr_t low, input shift_t shift,
-                                         input logic fib, input lfsr_t jump);
-    jump_prep_t result;
-    result.low      = low;
-    result.shift    = shift;
-    result.q_top    = low_part(poly, low) << result.shift;
-    result.jump_top = (jump & low) << result.shift;
-    result.fib      = fib;
-    result.hold     = !low[0];
-    return result;
-  endfunction
-
-  logic                   prep_valid_q;
-  logic       [CTX_W-1:0] prep_ctx_q;
-  ovsf_t                  prep_chips_q;
-  jump_prep_t             prep_a_q;
-  jump_prep_t             prep_b_q;
+  logic              plan_valid_q;
+  logic  [CTX_W-1:0] plan_ctx_q;
+  ovsf_t             plan_chips_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      prep_valid_q <= 1'b0;
+      plan_valid_q <= 1'b0;
     end else begin
-      prep_valid_q <= start_i;
+      plan_valid_q <= start_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      prep_ctx_q   <= ctx_i;
-      prep_chips_q <= chips_i;
-      prep_a_q     <= prepare(poly_a_i, low_a_i, shift_a_i, fib_a_i, jump_a_i);
-      prep_b_q     <= prepare(poly_b_i, low_b_i, shift_b_i, fib_b_i, jump_b_i);
+      plan_ctx_q   <= ctx_i;
+      plan_chips_q <= chips_i;
     end
   end
 
+  assign plan_ctx_o = plan_ctx_q;
+
   // ==========================================================================
-  // Top bits of the rows G(r) = x^r J mod p, in the next cycle
+  // Rows G(r) = x^r J mod p, in the next cycle
   // ==========================================================================
 
-  // Row r+1 is row r shifted, plus q when the top bit of row r was set. Only
-  // the top bits are formed here, as a narrow chain. The rows are sums of
-  // them and are formed in the landing cycle.
-  function automatic jump_plan_t plan(input jump_prep_t prep);
+  // The rows are built with bit d-1 moved to the top bit. Row r+1 is row r
+  // shifted, plus q when the top bit of row r was set, so the top bits obey
+  // t(r) = J(24-r) + sum of q(25-k) t(r-k). Their series is J's times the
+  // polynomial's inverse series, and every row bit is a sum of them.
+  function automatic jump_plan_t plan(input jump_src_t src, input lfsr_t jump);
     jump_plan_t result;
-    for (int r = 0; r < ROWS - 1; r++) begin
-      result.tops[r] = (WIDTH - 1 - r >= 0) ? prep.jump_top[WIDTH-1-r] : 1'b0;
-      for (int i = 0; i < r; i++) begin
-        if (WIDTH - r + i >= 0 && WIDTH - r + i < WIDTH) begin
-          result.tops[r] ^= result.tops[i] && prep.q_top[WIDTH-r+i];
+    lfsr_t      q_top;
+    lfsr_t      jump_top;
+    series_t    jump_series;
+    series_t    tops;
+    series_t    terms;
+    q_top    = aligned_q(src.poly, src.low, src.shift);
+    jump_top = (jump & src.low) << src.shift;
+    for (int r = 0; r < SERIES_W; r++) begin
+      jump_series[r] = (WIDTH - 1 - r >= 0) ? jump_top[WIDTH-1-r] : 1'b0;
+    end
+    tops = series_mul(jump_series, src.series);
+    for (int r = 0; r < ROWS; r++) begin
+      for (int b = 0; b < WIDTH; b++) begin
+        terms = '0;
+        for (int i = 0; i < r; i++) begin
+          if (b - r + 1 + i >= 0 && b - r + 1 + i < WIDTH) terms[i] = tops[i] && q_top[b-r+1+i];
         end
+        result.rows[r][b] = ((b - r >= 0) ? jump_top[b-r] : 1'b0) ^ (^terms);
       end
     end
-    result.prep = prep;
+    result.low   = src.low;
+    result.shift = src.shift;
+    result.fib   = src.fib;
+    result.hold  = !src.low[0];
     return result;
   endfunction
 
@@ -127,16 +118,16 @@ module mbp_cgen_jump
     if (!rst_ni) begin
       land_q <= 1'b0;
     end else begin
-      land_q <= prep_valid_q;
+      land_q <= plan_valid_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (prep_valid_q) begin
-      land_ctx_q   <= prep_ctx_q;
-      land_chips_q <= prep_chips_q;
-      plan_a_q     <= plan(prep_a_q);
-      plan_b_q     <= plan(prep_b_q);
+    if (plan_valid_q) begin
+      land_ctx_q   <= plan_ctx_q;
+      land_chips_q <= plan_chips_q;
+      plan_a_q     <= plan(src_a_i, jump_a_i);
+      plan_b_q     <= plan(src_b_i, jump_b_i);
     end
   end
 
@@ -148,45 +139,28 @@ module mbp_cgen_jump
   // rows G(i+c). A Fibonacci bit r is the parity of its row with the state,
   // a Galois state sums the rows of its set bits, so it takes the
   // transposed matrix. Rows and columns at and above d are cleared.
-  function automatic row_set_t rows_of(input jump_plan_t plan_in);
-    row_set_t rows;
-    for (int r = 0; r < ROWS; r++) begin
-      for (int b = 0; b < WIDTH; b++) begin
-        rows[r][b] = (b - r >= 0) ? plan_in.prep.jump_top[b-r] : 1'b0;
-        for (int i = 0; i < r; i++) begin
-          if (b - r + 1 + i >= 0 && b - r + 1 + i < WIDTH) begin
-            rows[r][b] ^= plan_in.tops[i] && plan_in.prep.q_top[b-r+1+i];
-          end
-        end
-      end
-    end
-    return rows;
-  endfunction
-
   function automatic lfsr_t land(input jump_plan_t plan_in, input logic [STEP_COUNT_W-1:0] chips,
                                  input lfsr_t state);
-    row_set_t   rows;
     jump_rows_t picked;
     jump_rows_t matrix;
     lfsr_t      in;
     lfsr_t      out;
-    rows = rows_of(plan_in);
     for (int unsigned i = 0; i < LFSR_W; i++) begin
-      picked[i] = rows[i];
+      picked[i] = plan_in.rows[i];
       for (int unsigned c = 1; c <= CHIPS_PER_STEP; c++) begin
-        if (chips == STEP_COUNT_W'(c)) picked[i] = rows[i+c];
+        if (chips == STEP_COUNT_W'(c)) picked[i] = plan_in.rows[i+c];
       end
-      if (!plan_in.prep.low[i]) picked[i] = '0;
+      if (!plan_in.low[i]) picked[i] = '0;
     end
     for (int unsigned r = 0; r < LFSR_W; r++) begin
       for (int unsigned b = 0; b < LFSR_W; b++) begin
-        matrix[r][b] = plan_in.prep.fib ? picked[r][b] : picked[b][r];
+        matrix[r][b] = plan_in.fib ? picked[r][b] : picked[b][r];
       end
     end
-    in = plan_in.prep.fib ? (state << plan_in.prep.shift) : state;
+    in = plan_in.fib ? (state << plan_in.shift) : state;
     for (int unsigned r = 0; r < LFSR_W; r++) out[r] = ^(matrix[r] & in);
-    out = plan_in.prep.fib ? out : (out >> plan_in.prep.shift);
-    return plan_in.prep.hold ? state : out;
+    out = plan_in.fib ? out : (out >> plan_in.shift);
+    return plan_in.hold ? state : out;
   endfunction
 
   logic [STEP_COUNT_W-1:0] step_chips;

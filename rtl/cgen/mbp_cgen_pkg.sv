@@ -58,6 +58,21 @@ package mbp_cgen_pkg;
     shift_t           shift;
   } cwrite_t;
 
+  // A jump needs the top bits of the rows G(0) to G(d+2), and they follow
+  // from J and the power series 1 / (1 + c1 x + c2 x^2 + ...), where ck is
+  // bit 25-k of the aligned q. The series depends on the polynomial only.
+  localparam int unsigned SERIES_W = LFSR_W + CHIPS_PER_STEP - 1;
+  typedef logic [SERIES_W-1:0] series_t;
+
+  // Settings of one LFSR that a jump uses, as written before the jump
+  typedef struct packed {
+    lfsr_t   poly;
+    lfsr_t   low;
+    shift_t  shift;
+    logic    fib;
+    series_t series;
+  } jump_src_t;
+
   // Settings of a context that shape its chips
   typedef struct packed {
     lfsr_t               poly_a;
@@ -178,6 +193,43 @@ package mbp_cgen_pkg;
     degree = '0;
     for (int j = 0; j < LFSR_W; j++) degree += SHIFT_W'(low[j]);
     return SHIFT_W'(LFSR_W) - degree;
+  endfunction
+
+  // Aligned low part of the feedback polynomial, bit d-1 at the top
+  function automatic lfsr_t aligned_q(input lfsr_t poly, input lfsr_t low, input shift_t shift);
+    return low_part(poly, low) << shift;
+  endfunction
+
+  // Truncated product of two series, each coefficient a balanced parity
+  function automatic series_t series_mul(input series_t a, input series_t b);
+    series_t product;
+    series_t terms;
+    for (int n = 0; n < SERIES_W; n++) begin
+      terms = '0;
+      for (int i = 0; i <= n; i++) terms[i] = a[i] && b[n-i];
+      product[n] = ^terms;
+    end
+    return product;
+  endfunction
+
+  // Inverse of f = 1 + sum of ck x^k by Newton steps g = f g^2, each of
+  // which doubles the exact coefficients, so the serial depth is five
+  // products rather than 28 chained steps
+  function automatic series_t inverse_series(input lfsr_t q_top);
+    series_t f;
+    series_t g;
+    series_t square;
+    f = series_t'(1);
+    for (int k = 1; k <= LFSR_W; k++) begin
+      if (k < SERIES_W) f[k] = q_top[LFSR_W-k];
+    end
+    g = series_t'(1);
+    for (int exact = 1; exact < SERIES_W; exact *= 2) begin
+      square = '0;
+      for (int i = 0; 2 * i < SERIES_W; i++) square[2*i] = g[i];
+      g = series_mul(f, square);
+    end
+    return g;
   endfunction
 
 endpackage
