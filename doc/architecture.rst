@@ -135,14 +135,21 @@ cycle m+2, so the steps of m+1 and m+2 still use and advance the old
 settings. Reads and jumps look through the two pipeline registers for the
 settings written in the two cycles before.
 
-A jump takes three stages. In the write cycle the context's polynomial and
-jump register are selected and shifted so that bit d-1 sits at the top. In
-the next cycle the top bits of the rows G(0) to G(d+3) are formed as a
-narrow serial chain. In the landing cycle every row bit is formed as a sum
-of those top bits, the step's count c picks the rows G(i+c), and one 25 x 25
-matrix, transposed for the Galois form, maps the state to its landing
-place. Advancing and jumping commute, so the landing takes the place of that
-cycle's advance.
+A jump takes three stages. In the write cycle the context's polynomials,
+forms and jump registers are captured. In the next cycle J is shifted so
+that bit d-1 sits at the top, and the rows G(0) to G(d+3) are formed. The
+top bits of the rows obey a linear recurrence in the polynomial's
+coefficients, so they are the product of J with the inverse power series
+of the reversed polynomial. A polynomial write forms that series by five
+Newton steps (g = f g^2) on its way through the write pipeline, so no
+serial chain of 28 steps is left in a jump. Every row bit is then a sum of
+top bits. In the landing cycle the step's count c picks the rows G(i+c),
+and one 25 x 25 matrix, transposed for the Galois form, maps the state to
+its landing place. Advancing and jumping commute, so the landing takes the
+place of that cycle's advance.
+
+Parities on these paths are written as balanced trees, because synthesis
+keeps the order in which an XOR reduction is written.
 
 Sample memory and crossbar
 ==========================

@@ -201,71 +201,81 @@ module mbp_cgen
   // Jumps
   // ==========================================================================
 
-  // The rows are planned in the cycle after the jump's write. The settings
-  // written in the cycle before the jump are then still in the pipeline.
-  logic                  jump_start;
-  logic      [CTX_W-1:0] plan_ctx;
-  jump_src_t             plan_src_a;
-  jump_src_t             plan_src_b;
-  logic                  plan_pending;
+  // A jump uses the settings written before its own write. The inverse
+  // series of a polynomial written in the cycle before is formed during the
+  // jump's write cycle, so it joins the plan one cycle later.
+  logic      jump_start;
+  jump_src_t early_src_a;
+  jump_src_t early_src_b;
+  logic      series_late_a;
+  logic      series_late_b;
 
-  assign jump_start   = bus.req && bus.we && known && (bus_reg == CREG_JUMP_N);
-  assign plan_pending = write_2_q.valid && (write_2_q.ctx == plan_ctx);
+  assign jump_start = bus.req && bus.we && known && (bus_reg == CREG_JUMP_N);
 
   always_comb begin
-    plan_src_a.poly   = ctx_cfg[plan_ctx].poly_a;
-    plan_src_a.low    = low_a[plan_ctx];
-    plan_src_a.shift  = shift_a[plan_ctx];
-    plan_src_a.fib    = ctx_cfg[plan_ctx].cfg[CFG_FIB_A];
-    plan_src_a.series = series_a[plan_ctx];
-    plan_src_b.poly   = ctx_cfg[plan_ctx].poly_b;
-    plan_src_b.low    = low_b[plan_ctx];
-    plan_src_b.shift  = shift_b[plan_ctx];
-    plan_src_b.fib    = ctx_cfg[plan_ctx].cfg[CFG_FIB_B];
-    plan_src_b.series = series_b[plan_ctx];
-    if (plan_pending) begin
-      unique case (write_2_q.creg)
-        CREG_POLY_A: begin
-          plan_src_a.poly   = write_2_q.data[LFSR_W-1:0];
-          plan_src_a.low    = write_2_q.low;
-          plan_src_a.shift  = write_2_q.shift;
-          plan_src_a.series = write_2_series_q;
-        end
-        CREG_POLY_B: begin
-          plan_src_b.poly   = write_2_q.data[LFSR_W-1:0];
-          plan_src_b.low    = write_2_q.low;
-          plan_src_b.shift  = write_2_q.shift;
-          plan_src_b.series = write_2_series_q;
-        end
-        CREG_CFG: begin
-          plan_src_a.fib = write_2_q.data[CFG_FIB_A];
-          plan_src_b.fib = write_2_q.data[CFG_FIB_B];
-        end
-        default: ;
-      endcase
+    early_src_a.poly   = ctx_cfg[bus_ctx].poly_a;
+    early_src_a.low    = low_a[bus_ctx];
+    early_src_a.shift  = shift_a[bus_ctx];
+    early_src_a.fib    = ctx_cfg[bus_ctx].cfg[CFG_FIB_A];
+    early_src_a.series = series_a[bus_ctx];
+    early_src_b.poly   = ctx_cfg[bus_ctx].poly_b;
+    early_src_b.low    = low_b[bus_ctx];
+    early_src_b.shift  = shift_b[bus_ctx];
+    early_src_b.fib    = ctx_cfg[bus_ctx].cfg[CFG_FIB_B];
+    early_src_b.series = series_b[bus_ctx];
+    series_late_a      = 1'b0;
+    series_late_b      = 1'b0;
+    for (int unsigned age = 2; age >= 1; age--) begin
+      cwrite_t pending;
+      pending = (age == 2) ? write_2_q : write_1_q;
+      if (pending.valid && (pending.ctx == bus_ctx)) begin
+        unique case (pending.creg)
+          CREG_POLY_A: begin
+            early_src_a.poly  = pending.data[LFSR_W-1:0];
+            early_src_a.low   = pending.low;
+            early_src_a.shift = pending.shift;
+            if (age == 2) early_src_a.series = write_2_series_q;
+            series_late_a = (age == 1);
+          end
+          CREG_POLY_B: begin
+            early_src_b.poly  = pending.data[LFSR_W-1:0];
+            early_src_b.low   = pending.low;
+            early_src_b.shift = pending.shift;
+            if (age == 2) early_src_b.series = write_2_series_q;
+            series_late_b = (age == 1);
+          end
+          CREG_CFG: begin
+            early_src_a.fib = pending.data[CFG_FIB_A];
+            early_src_b.fib = pending.data[CFG_FIB_B];
+          end
+          default: ;
+        endcase
+      end
     end
   end
 
   mbp_cgen_jump u_jump (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .start_i   (jump_start),
-      .ctx_i     (bus_ctx),
-      .chips_i   (bus.wdata[OVSF_W-1:0]),
-      .plan_ctx_o(plan_ctx),
-      .src_a_i   (plan_src_a),
-      .src_b_i   (plan_src_b),
-      .jump_a_i  (jump_a_q[plan_ctx]),
-      .jump_b_i  (jump_b_q[plan_ctx]),
-      .advance_i (code.advance),
-      .count_i   (code.count),
-      .land_o    (land),
-      .land_ctx_o(land_ctx),
-      .state_a_i (state_a[land_ctx]),
-      .state_b_i (state_b[land_ctx]),
-      .state_a_o (land_a),
-      .state_b_o (land_b),
-      .chips_o   (land_chips)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (jump_start),
+      .ctx_i          (bus_ctx),
+      .chips_i        (bus.wdata[OVSF_W-1:0]),
+      .src_a_i        (early_src_a),
+      .src_b_i        (early_src_b),
+      .jump_a_i       (jump_a_q[bus_ctx]),
+      .jump_b_i       (jump_b_q[bus_ctx]),
+      .series_late_a_i(series_late_a),
+      .series_late_b_i(series_late_b),
+      .late_series_i  (write_2_series_q),
+      .advance_i      (code.advance),
+      .count_i        (code.count),
+      .land_o         (land),
+      .land_ctx_o     (land_ctx),
+      .state_a_i      (state_a[land_ctx]),
+      .state_b_i      (state_b[land_ctx]),
+      .state_a_o      (land_a),
+      .state_b_o      (land_b),
+      .chips_o        (land_chips)
   );
 
   // ==========================================================================

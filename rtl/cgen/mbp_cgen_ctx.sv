@@ -64,17 +64,13 @@ module mbp_cgen_ctx
   assign hold_b = !low_b_q[0];
 
   // ==========================================================================
-  // States ahead of the current phase
+  // Carries of the next four steps
   // ==========================================================================
   carries_t carry_a;
   carries_t carry_b;
-  ahead_t   ahead_a;
-  ahead_t   ahead_b;
 
   assign carry_a = lfsr_carries(state_a_q, cfg_q.poly_a, low_a_q, cfg_q.cfg[CFG_FIB_A]);
   assign carry_b = lfsr_carries(state_b_q, cfg_q.poly_b, low_b_q, cfg_q.cfg[CFG_FIB_B]);
-  assign ahead_a = lfsr_ahead(state_a_q, cfg_q.poly_a, low_a_q, cfg_q.cfg[CFG_FIB_A], carry_a);
-  assign ahead_b = lfsr_ahead(state_b_q, cfg_q.poly_b, low_b_q, cfg_q.cfg[CFG_FIB_B], carry_b);
 
   // ==========================================================================
   // Chips
@@ -123,7 +119,7 @@ module mbp_cgen_ctx
       phase = counter_q + OVSF_W'(k);
       neg_i = cfg_q.cfg[CFG_GOLD] && (parity_ai[k] ^ parity_bi[k]);
       neg_q = cfg_q.cfg[CFG_GOLD] && (parity_aq[k] ^ parity_bq[k]);
-      neg_ovsf = cfg_q.cfg[CFG_OVSF] && (^(code_rev & phase));
+      neg_ovsf = cfg_q.cfg[CFG_OVSF] && parity(PARITY_W'(OVSF_W'(code_rev & phase)));
 
       // (+1,+1) is rotation 0, (-1,+1) 1, (-1,-1) 2 and (+1,-1) 3
       chip_o[k].zero = cfg_q.cfg[CFG_ZERO];
@@ -137,20 +133,20 @@ module mbp_cgen_ctx
   // ==========================================================================
   lfsr_t next_a;
   lfsr_t next_b;
+  logic  stepping;
   ovsf_t step_chips;
 
+  assign stepping   = advance_i && (count_i != '0) && (32'(count_i) <= CHIPS_PER_STEP);
+  assign step_chips = stepping ? OVSF_W'(count_i) : '0;
+
   always_comb begin
-    next_a     = state_a_q;
-    next_b     = state_b_q;
-    step_chips = '0;
-    if (advance_i) begin
-      step_chips = OVSF_W'(count_i);
-      for (int unsigned k = 1; k < AHEAD; k++) begin
-        if (count_i == STEP_COUNT_W'(k)) begin
-          if (!hold_a) next_a = ahead_a[k];
-          if (!hold_b) next_b = ahead_b[k];
-        end
-      end
+    next_a = state_a_q;
+    next_b = state_b_q;
+    if (stepping && !hold_a) begin
+      next_a = lfsr_next(state_a_q, cfg_q.poly_a, low_a_q, cfg_q.cfg[CFG_FIB_A], carry_a, count_i);
+    end
+    if (stepping && !hold_b) begin
+      next_b = lfsr_next(state_b_q, cfg_q.poly_b, low_b_q, cfg_q.cfg[CFG_FIB_B], carry_b, count_i);
     end
   end
 

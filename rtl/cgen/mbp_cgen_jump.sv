@@ -9,17 +9,21 @@ module mbp_cgen_jump
     input logic clk_i,
     input logic rst_ni,
 
-    // Jump written in this cycle
-    input logic              start_i,
-    input logic  [CTX_W-1:0] ctx_i,
-    input ovsf_t             chips_i,
+    // Jump written in this cycle, with its context's settings written up to
+    // two cycles before
+    input logic                  start_i,
+    input logic      [CTX_W-1:0] ctx_i,
+    input ovsf_t                 chips_i,
+    input jump_src_t             src_a_i,
+    input jump_src_t             src_b_i,
+    input lfsr_t                 jump_a_i,
+    input lfsr_t                 jump_b_i,
 
-    // Settings of the planned context as written before its jump
-    output logic      [CTX_W-1:0] plan_ctx_o,
-    input  jump_src_t             src_a_i,
-    input  jump_src_t             src_b_i,
-    input  lfsr_t                 jump_a_i,
-    input  lfsr_t                 jump_b_i,
+    // Inverse series of a polynomial written in the cycle before the jump,
+    // which is ready one cycle after the jump's write
+    input logic    series_late_a_i,
+    input logic    series_late_b_i,
+    input series_t late_series_i,
 
     // Landing, on the state and step of that cycle
     input  logic                     advance_i,
@@ -50,9 +54,15 @@ module mbp_cgen_jump
   // ==========================================================================
   // Write cycle
   // ==========================================================================
-  logic              plan_valid_q;
-  logic  [CTX_W-1:0] plan_ctx_q;
-  ovsf_t             plan_chips_q;
+  logic                  plan_valid_q;
+  logic      [CTX_W-1:0] plan_ctx_q;
+  ovsf_t                 plan_chips_q;
+  jump_src_t             early_a_q;
+  jump_src_t             early_b_q;
+  lfsr_t                 jump_a_q;
+  lfsr_t                 jump_b_q;
+  logic                  series_late_a_q;
+  logic                  series_late_b_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -64,12 +74,27 @@ module mbp_cgen_jump
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      plan_ctx_q   <= ctx_i;
-      plan_chips_q <= chips_i;
+      plan_ctx_q      <= ctx_i;
+      plan_chips_q    <= chips_i;
+      early_a_q       <= src_a_i;
+      early_b_q       <= src_b_i;
+      jump_a_q        <= jump_a_i;
+      jump_b_q        <= jump_b_i;
+      series_late_a_q <= series_late_a_i;
+      series_late_b_q <= series_late_b_i;
     end
   end
 
-  assign plan_ctx_o = plan_ctx_q;
+  // A series still on its way in the write cycle is taken now
+  jump_src_t src_a;
+  jump_src_t src_b;
+
+  always_comb begin
+    src_a = early_a_q;
+    src_b = early_b_q;
+    if (series_late_a_q) src_a.series = late_series_i;
+    if (series_late_b_q) src_b.series = late_series_i;
+  end
 
   // ==========================================================================
   // Rows G(r) = x^r J mod p, in the next cycle
@@ -98,7 +123,7 @@ module mbp_cgen_jump
         for (int i = 0; i < r; i++) begin
           if (b - r + 1 + i >= 0 && b - r + 1 + i < WIDTH) terms[i] = tops[i] && q_top[b-r+1+i];
         end
-        result.rows[r][b] = ((b - r >= 0) ? jump_top[b-r] : 1'b0) ^ (^terms);
+        result.rows[r][b] = ((b - r >= 0) ? jump_top[b-r] : 1'b0) ^ parity(PARITY_W'(terms));
       end
     end
     result.low   = src.low;
@@ -126,8 +151,8 @@ module mbp_cgen_jump
     if (plan_valid_q) begin
       land_ctx_q   <= plan_ctx_q;
       land_chips_q <= plan_chips_q;
-      plan_a_q     <= plan(src_a_i, jump_a_i);
-      plan_b_q     <= plan(src_b_i, jump_b_i);
+      plan_a_q     <= plan(src_a, jump_a_q);
+      plan_b_q     <= plan(src_b, jump_b_q);
     end
   end
 
@@ -158,7 +183,7 @@ module mbp_cgen_jump
       end
     end
     in = plan_in.fib ? (state << plan_in.shift) : state;
-    for (int unsigned r = 0; r < LFSR_W; r++) out[r] = ^(matrix[r] & in);
+    for (int unsigned r = 0; r < LFSR_W; r++) out[r] = parity_lfsr(matrix[r] & in);
     out = plan_in.fib ? out : (out >> plan_in.shift);
     return plan_in.hold ? state : out;
   endfunction

@@ -87,6 +87,27 @@ package mbp_cgen_pkg;
   } ctx_cfg_t;
 
   // ==========================================================================
+  // Balanced parity
+  // ==========================================================================
+
+  // Synthesis keeps the order of an XOR reduction, so wide parities on the
+  // serial paths are written as explicit trees
+  localparam int unsigned PARITY_W = 32;
+
+  function automatic logic parity(input logic [PARITY_W-1:0] bits);
+    logic [PARITY_W-1:0] level;
+    level = bits;
+    for (int width = PARITY_W / 2; width >= 1; width /= 2) begin
+      for (int i = 0; i < width; i++) level[i] = level[2*i] ^ level[2*i+1];
+    end
+    return level[0];
+  endfunction
+
+  function automatic logic parity_lfsr(input lfsr_t bits);
+    return parity(PARITY_W'(bits));
+  endfunction
+
+  // ==========================================================================
   // LFSR arithmetic
   // ==========================================================================
 
@@ -108,57 +129,64 @@ package mbp_cgen_pkg;
     return ((poly << 1) | lfsr_t'(1)) & low;
   endfunction
 
-  // The carries (Galois) and new bits (Fibonacci) of the next four steps,
-  // formed from the top bits of the current state in parallel
-  localparam int unsigned AHEAD = CHIPS_PER_STEP + 1;
-  typedef lfsr_t [AHEAD-1:0] ahead_t;
+  // The carries (Galois) and new bits (Fibonacci) of the next four steps.
+  // Carry k is base k plus earlier carries weighted by top bits of q, so
+  // the weights are unrolled onto the bases, which leaves no carry waiting
+  // for another.
   typedef logic [CHIPS_PER_STEP-1:0] carries_t;
 
   function automatic carries_t lfsr_carries(input lfsr_t state, input lfsr_t poly, input lfsr_t low,
                                             input logic fib);
-    carries_t carry;
-    carries_t state_top;
-    carries_t q_top;
-    lfsr_t    top;
-    lfsr_t    kept;
-    lfsr_t    q;
+    carries_t                      base;
+    carries_t                      q_top;
+    carries_t [CHIPS_PER_STEP-1:0] weight;
+    carries_t                      carry;
+    lfsr_t                         top;
+    lfsr_t                         kept;
+    lfsr_t                         q;
     top  = top_bit(low);
     kept = state & low;
     q    = low_part(poly, low);
     for (int unsigned i = 0; i < CHIPS_PER_STEP; i++) begin
-      state_top[i] = |(kept & (top >> i));
-      q_top[i]     = |(q & (top >> i));
+      base[i]  = fib ? parity_lfsr((kept >> i) & q) : |(kept & (top >> i));
+      q_top[i] = |(q & (top >> i));
     end
+
+    // weight[k][j] is the share of base j in carry k, from the settings alone
     for (int unsigned k = 0; k < CHIPS_PER_STEP; k++) begin
-      carry[k] = fib ? ^((kept >> k) & q) : state_top[k];
-      for (int unsigned j = 0; j < k; j++) carry[k] ^= q_top[k-1-j] && carry[j];
+      weight[k]    = '0;
+      weight[k][k] = 1'b1;
+      for (int unsigned m = 0; m < k; m++) weight[k] ^= weight[m] & {CHIPS_PER_STEP{q_top[k-1-m]}};
     end
+    for (int unsigned k = 0; k < CHIPS_PER_STEP; k++) carry[k] = ^(weight[k] & base);
     return carry;
   endfunction
 
-  // States 0 to CHIPS_PER_STEP chips ahead
-  function automatic ahead_t lfsr_ahead(input lfsr_t state, input lfsr_t poly, input lfsr_t low,
-                                        input logic fib, input carries_t carry);
-    ahead_t result;
-    lfsr_t  top;
-    lfsr_t  kept;
-    lfsr_t  q;
-    top       = top_bit(low);
-    kept      = state & low;
-    q         = low_part(poly, low);
-    result[0] = state;
-    for (int unsigned k = 1; k < AHEAD; k++) begin
-      if (fib) begin
-        result[k] = kept >> k;
-        for (int unsigned j = 0; j < k; j++) result[k] |= (top >> (k - 1 - j)) & {LFSR_W{carry[j]}};
-      end else begin
-        result[k] = (kept << k) & low;
-        for (int unsigned j = 0; j < k; j++) begin
-          result[k] ^= ((q << (k - 1 - j)) & low) & {LFSR_W{carry[j]}};
-        end
-      end
+  // The state c chips on, for a step of c = 1 to 4 chips: the kept state
+  // shifted by c plus, for each carry j below c, a pattern of the settings
+  function automatic lfsr_t lfsr_next(input lfsr_t state, input lfsr_t poly, input lfsr_t low,
+                                      input logic fib, input carries_t carry,
+                                      input logic [2:0] chips);
+    lfsr_t top;
+    lfsr_t kept;
+    lfsr_t q;
+    lfsr_t next;
+    lfsr_t pattern;
+    top  = top_bit(low);
+    kept = state & low;
+    q    = low_part(poly, low);
+    next = '0;
+    for (int unsigned c = 1; c <= CHIPS_PER_STEP; c++) begin
+      if (chips == 3'(c)) next = fib ? (kept >> c) : ((kept << c) & low);
     end
-    return result;
+    for (int unsigned j = 0; j < CHIPS_PER_STEP; j++) begin
+      pattern = '0;
+      for (int unsigned c = j + 1; c <= CHIPS_PER_STEP; c++) begin
+        if (chips == 3'(c)) pattern = fib ? (top >> (c - 1 - j)) : ((q << (c - 1 - j)) & low);
+      end
+      next ^= pattern & {LFSR_W{carry[j]}};
+    end
+    return next;
   endfunction
 
   // parity(M AND state k chips ahead), with M already inside the degree.
@@ -178,9 +206,10 @@ package mbp_cgen_pkg;
     q   = low_part(poly, low);
     for (int unsigned k = 0; k < CHIPS_PER_STEP; k++) begin
       moved     = fib ? (mask << k) : (mask >> k);
-      result[k] = ^(state & low & moved);
+      result[k] = parity_lfsr(state & low & moved);
       for (int unsigned j = 0; j < k; j++) begin
-        weight = fib ? |(mask & (top >> (k - 1 - j))) : ^((q << (k - 1 - j)) & low & mask);
+        weight = fib ? |(mask & (top >> (k - 1 - j))) :
+            parity_lfsr((q << (k - 1 - j)) & low & mask);
         result[k] ^= weight && carry[j];
       end
     end
@@ -207,7 +236,7 @@ package mbp_cgen_pkg;
     for (int n = 0; n < SERIES_W; n++) begin
       terms = '0;
       for (int i = 0; i <= n; i++) terms[i] = a[i] && b[n-i];
-      product[n] = ^terms;
+      product[n] = parity(PARITY_W'(terms));
     end
     return product;
   endfunction
