@@ -104,6 +104,23 @@ module mbp_cgen_jump
   // shifted, plus q when the top bit of row r was set, so the top bits obey
   // t(r) = J(24-r) + sum of q(25-k) t(r-k). Their series is J's times the
   // polynomial's inverse series, and every row bit is a sum of them.
+  // Row bit (r, b) sums t(i) q(b-r+1+i) over i < r, so the bits of one
+  // diagonal b-r are the prefix sums of one sequence. A prefix network per
+  // diagonal keeps each top bit driving one gate per diagonal.
+  localparam int DIAG_LO = 1 - int'(ROWS);
+  localparam int DIAG_HI = WIDTH;
+
+  function automatic series_t prefix_sum(input series_t terms);
+    series_t sums;
+    sums = terms;
+    for (int level = 0; (1 << level) < SERIES_W; level++) begin
+      for (int i = 0; i < SERIES_W; i++) begin
+        if (((i >> level) & 1) != 0) sums[i] ^= sums[((i>>level)<<level)-1];
+      end
+    end
+    return sums;
+  endfunction
+
   function automatic jump_plan_t plan(input jump_src_t src, input lfsr_t jump);
     jump_plan_t result;
     lfsr_t      q_top;
@@ -111,6 +128,7 @@ module mbp_cgen_jump
     series_t    jump_series;
     series_t    tops;
     series_t    terms;
+    series_t    sums;
     q_top    = aligned_q(src.poly, src.low, src.shift);
     jump_top = (jump & src.low) << src.shift;
     for (int r = 0; r < SERIES_W; r++) begin
@@ -118,12 +136,15 @@ module mbp_cgen_jump
     end
     tops = series_mul(jump_series, src.series);
     for (int r = 0; r < ROWS; r++) begin
-      for (int b = 0; b < WIDTH; b++) begin
-        terms = '0;
-        for (int i = 0; i < r; i++) begin
-          if (b - r + 1 + i >= 0 && b - r + 1 + i < WIDTH) terms[i] = tops[i] && q_top[b-r+1+i];
-        end
-        result.rows[r][b] = ((b - r >= 0) ? jump_top[b-r] : 1'b0) ^ parity(PARITY_W'(terms));
+      for (int b = 0; b < WIDTH; b++) result.rows[r][b] = (b - r >= 0) ? jump_top[b-r] : 1'b0;
+    end
+    for (int u = DIAG_LO; u <= DIAG_HI; u++) begin
+      for (int i = 0; i < SERIES_W; i++) begin
+        terms[i] = (u + i >= 0 && u + i < WIDTH) ? (tops[i] && q_top[u+i]) : 1'b0;
+      end
+      sums = prefix_sum(terms);
+      for (int r = 1; r < ROWS; r++) begin
+        if (u + r - 1 >= 0 && u + r - 1 < WIDTH) result.rows[r][u+r-1] ^= sums[r-1];
       end
     end
     result.low   = src.low;
