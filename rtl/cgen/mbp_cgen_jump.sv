@@ -54,15 +54,36 @@ module mbp_cgen_jump
   // ==========================================================================
   // Write cycle
   // ==========================================================================
-  logic                  plan_valid_q;
-  logic      [CTX_W-1:0] plan_ctx_q;
-  ovsf_t                 plan_chips_q;
-  jump_src_t             early_a_q;
-  jump_src_t             early_b_q;
-  lfsr_t                 jump_a_q;
-  lfsr_t                 jump_b_q;
-  logic                  series_late_a_q;
-  logic                  series_late_b_q;
+  // J and q are aligned so that bit d-1 sits at the top bit
+  typedef struct packed {
+    lfsr_t   jump_top;
+    lfsr_t   q_top;
+    lfsr_t   low;
+    shift_t  shift;
+    logic    fib;
+    logic    hold;
+    series_t series;
+  } jump_prep_t;
+
+  function automatic jump_prep_t prepare(input jump_src_t src, input lfsr_t jump);
+    jump_prep_t result;
+    result.jump_top = (jump & src.low) << src.shift;
+    result.q_top    = aligned_q(src.poly, src.low, src.shift);
+    result.low      = src.low;
+    result.shift    = src.shift;
+    result.fib      = src.fib;
+    result.hold     = !src.low[0];
+    result.series   = src.series;
+    return result;
+  endfunction
+
+  logic                   plan_valid_q;
+  logic       [CTX_W-1:0] plan_ctx_q;
+  ovsf_t                  plan_chips_q;
+  jump_prep_t             prep_a_q;
+  jump_prep_t             prep_b_q;
+  logic                   series_late_a_q;
+  logic                   series_late_b_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -76,34 +97,32 @@ module mbp_cgen_jump
     if (start_i) begin
       plan_ctx_q      <= ctx_i;
       plan_chips_q    <= chips_i;
-      early_a_q       <= src_a_i;
-      early_b_q       <= src_b_i;
-      jump_a_q        <= jump_a_i;
-      jump_b_q        <= jump_b_i;
+      prep_a_q        <= prepare(src_a_i, jump_a_i);
+      prep_b_q        <= prepare(src_b_i, jump_b_i);
       series_late_a_q <= series_late_a_i;
       series_late_b_q <= series_late_b_i;
     end
   end
 
   // A series still on its way in the write cycle is taken now
-  jump_src_t src_a;
-  jump_src_t src_b;
+  jump_prep_t prep_a;
+  jump_prep_t prep_b;
 
   always_comb begin
-    src_a = early_a_q;
-    src_b = early_b_q;
-    if (series_late_a_q) src_a.series = late_series_i;
-    if (series_late_b_q) src_b.series = late_series_i;
+    prep_a = prep_a_q;
+    prep_b = prep_b_q;
+    if (series_late_a_q) prep_a.series = late_series_i;
+    if (series_late_b_q) prep_b.series = late_series_i;
   end
 
   // ==========================================================================
   // Rows G(r) = x^r J mod p, in the next cycle
   // ==========================================================================
 
-  // The rows are built with bit d-1 moved to the top bit. Row r+1 is row r
-  // shifted, plus q when the top bit of row r was set, so the top bits obey
-  // t(r) = J(24-r) + sum of q(25-k) t(r-k). Their series is J's times the
-  // polynomial's inverse series, and every row bit is a sum of them.
+  // Row r+1 is row r shifted, plus q when the top bit of row r was set, so
+  // the top bits obey t(r) = J(24-r) + sum of q(25-k) t(r-k). Their series
+  // is J's times the polynomial's inverse series.
+
   // Row bit (r, b) sums t(i) q(b-r+1+i) over i < r, so the bits of one
   // diagonal b-r are the prefix sums of one sequence. A prefix network per
   // diagonal keeps each top bit driving one gate per diagonal.
@@ -121,7 +140,7 @@ module mbp_cgen_jump
     return sums;
   endfunction
 
-  function automatic jump_plan_t plan(input jump_src_t src, input lfsr_t jump);
+  function automatic jump_plan_t plan(input jump_prep_t prep);
     jump_plan_t result;
     lfsr_t      q_top;
     lfsr_t      jump_top;
@@ -129,12 +148,12 @@ module mbp_cgen_jump
     series_t    tops;
     series_t    terms;
     series_t    sums;
-    q_top    = aligned_q(src.poly, src.low, src.shift);
-    jump_top = (jump & src.low) << src.shift;
+    q_top    = prep.q_top;
+    jump_top = prep.jump_top;
     for (int r = 0; r < SERIES_W; r++) begin
       jump_series[r] = (WIDTH - 1 - r >= 0) ? jump_top[WIDTH-1-r] : 1'b0;
     end
-    tops = series_mul(jump_series, src.series);
+    tops = series_mul(jump_series, prep.series);
     for (int r = 0; r < ROWS; r++) begin
       for (int b = 0; b < WIDTH; b++) result.rows[r][b] = (b - r >= 0) ? jump_top[b-r] : 1'b0;
     end
@@ -147,10 +166,10 @@ module mbp_cgen_jump
         if (u + r - 1 >= 0 && u + r - 1 < WIDTH) result.rows[r][u+r-1] ^= sums[r-1];
       end
     end
-    result.low   = src.low;
-    result.shift = src.shift;
-    result.fib   = src.fib;
-    result.hold  = !src.low[0];
+    result.low   = prep.low;
+    result.shift = prep.shift;
+    result.fib   = prep.fib;
+    result.hold  = prep.hold;
     return result;
   endfunction
 
@@ -172,8 +191,8 @@ module mbp_cgen_jump
     if (plan_valid_q) begin
       land_ctx_q   <= plan_ctx_q;
       land_chips_q <= plan_chips_q;
-      plan_a_q     <= plan(src_a, jump_a_q);
-      plan_b_q     <= plan(src_b, jump_b_q);
+      plan_a_q     <= plan(prep_a);
+      plan_b_q     <= plan(prep_b);
     end
   end
 
