@@ -14,11 +14,12 @@ module mbp_cgen_ctx
     input logic [STEP_COUNT_W-1:0] count_i,
 
     // Register write in its apply cycle
-    input logic                 write_i,
-    input creg_e                write_reg_i,
-    input logic   [WRITE_W-1:0] write_data_i,
-    input lfsr_t                write_low_i,
-    input shift_t               write_shift_i,
+    input logic                  write_i,
+    input creg_e                 write_reg_i,
+    input logic    [WRITE_W-1:0] write_data_i,
+    input lfsr_t                 write_low_i,
+    input shift_t                write_shift_i,
+    input series_t               write_series_i,
 
     // Jump landing in this cycle, the step's advance included
     input logic  jump_i,
@@ -32,6 +33,8 @@ module mbp_cgen_ctx
     output lfsr_t                         low_b_o,
     output shift_t                        shift_a_o,
     output shift_t                        shift_b_o,
+    output series_t                       series_a_o,
+    output series_t                       series_b_o,
     output lfsr_t                         state_a_o,
     output lfsr_t                         state_b_o,
     output ovsf_t                         counter_o
@@ -48,6 +51,8 @@ module mbp_cgen_ctx
   lfsr_t    low_b_q;
   shift_t   shift_a_q;
   shift_t   shift_b_q;
+  series_t  series_a_q;
+  series_t  series_b_q;
   lfsr_t    state_a_q;
   lfsr_t    state_b_q;
   ovsf_t    counter_q;
@@ -59,17 +64,13 @@ module mbp_cgen_ctx
   assign hold_b = !low_b_q[0];
 
   // ==========================================================================
-  // States ahead of the current phase
+  // Carries of the next four steps
   // ==========================================================================
   carries_t carry_a;
   carries_t carry_b;
-  ahead_t   ahead_a;
-  ahead_t   ahead_b;
 
   assign carry_a = lfsr_carries(state_a_q, cfg_q.poly_a, low_a_q, cfg_q.cfg[CFG_FIB_A]);
   assign carry_b = lfsr_carries(state_b_q, cfg_q.poly_b, low_b_q, cfg_q.cfg[CFG_FIB_B]);
-  assign ahead_a = lfsr_ahead(state_a_q, cfg_q.poly_a, low_a_q, cfg_q.cfg[CFG_FIB_A], carry_a);
-  assign ahead_b = lfsr_ahead(state_b_q, cfg_q.poly_b, low_b_q, cfg_q.cfg[CFG_FIB_B], carry_b);
 
   // ==========================================================================
   // Chips
@@ -118,7 +119,7 @@ module mbp_cgen_ctx
       phase = counter_q + OVSF_W'(k);
       neg_i = cfg_q.cfg[CFG_GOLD] && (parity_ai[k] ^ parity_bi[k]);
       neg_q = cfg_q.cfg[CFG_GOLD] && (parity_aq[k] ^ parity_bq[k]);
-      neg_ovsf = cfg_q.cfg[CFG_OVSF] && (^(code_rev & phase));
+      neg_ovsf = cfg_q.cfg[CFG_OVSF] && parity(PARITY_W'(OVSF_W'(code_rev & phase)));
 
       // (+1,+1) is rotation 0, (-1,+1) 1, (-1,-1) 2 and (+1,-1) 3
       chip_o[k].zero = cfg_q.cfg[CFG_ZERO];
@@ -132,33 +133,35 @@ module mbp_cgen_ctx
   // ==========================================================================
   lfsr_t next_a;
   lfsr_t next_b;
+  logic  stepping;
   ovsf_t step_chips;
 
+  assign stepping   = advance_i && (count_i != '0) && (32'(count_i) <= CHIPS_PER_STEP);
+  assign step_chips = stepping ? OVSF_W'(count_i) : '0;
+
   always_comb begin
-    next_a     = state_a_q;
-    next_b     = state_b_q;
-    step_chips = '0;
-    if (advance_i) begin
-      step_chips = OVSF_W'(count_i);
-      for (int unsigned k = 1; k < AHEAD; k++) begin
-        if (count_i == STEP_COUNT_W'(k)) begin
-          if (!hold_a) next_a = ahead_a[k];
-          if (!hold_b) next_b = ahead_b[k];
-        end
-      end
+    next_a = state_a_q;
+    next_b = state_b_q;
+    if (stepping && !hold_a) begin
+      next_a = lfsr_next(state_a_q, cfg_q.poly_a, low_a_q, cfg_q.cfg[CFG_FIB_A], carry_a, count_i);
+    end
+    if (stepping && !hold_b) begin
+      next_b = lfsr_next(state_b_q, cfg_q.poly_b, low_b_q, cfg_q.cfg[CFG_FIB_B], carry_b, count_i);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      cfg_q     <= '0;
-      low_a_q   <= '0;
-      low_b_q   <= '0;
-      shift_a_q <= shift_t'(LFSR_W);
-      shift_b_q <= shift_t'(LFSR_W);
-      state_a_q <= '0;
-      state_b_q <= '0;
-      counter_q <= '0;
+      cfg_q      <= '0;
+      low_a_q    <= '0;
+      low_b_q    <= '0;
+      shift_a_q  <= shift_t'(LFSR_W);
+      shift_b_q  <= shift_t'(LFSR_W);
+      series_a_q <= series_t'(1);
+      series_b_q <= series_t'(1);
+      state_a_q  <= '0;
+      state_b_q  <= '0;
+      counter_q  <= '0;
     end else begin
       state_a_q <= jump_i ? jump_state_a_i : next_a;
       state_b_q <= jump_i ? jump_state_b_i : next_b;
@@ -169,11 +172,13 @@ module mbp_cgen_ctx
             cfg_q.poly_a <= write_data_i[LFSR_W-1:0];
             low_a_q      <= write_low_i;
             shift_a_q    <= write_shift_i;
+            series_a_q   <= write_series_i;
           end
           CREG_POLY_B: begin
             cfg_q.poly_b <= write_data_i[LFSR_W-1:0];
             low_b_q      <= write_low_i;
             shift_b_q    <= write_shift_i;
+            series_b_q   <= write_series_i;
           end
           CREG_STATE_A: state_a_q <= write_data_i[LFSR_W-1:0];
           CREG_STATE_B: state_b_q <= write_data_i[LFSR_W-1:0];
@@ -193,13 +198,15 @@ module mbp_cgen_ctx
     end
   end
 
-  assign cfg_o     = cfg_q;
-  assign low_a_o   = low_a_q;
-  assign low_b_o   = low_b_q;
-  assign shift_a_o = shift_a_q;
-  assign shift_b_o = shift_b_q;
-  assign state_a_o = state_a_q;
-  assign state_b_o = state_b_q;
-  assign counter_o = counter_q;
+  assign cfg_o      = cfg_q;
+  assign low_a_o    = low_a_q;
+  assign low_b_o    = low_b_q;
+  assign shift_a_o  = shift_a_q;
+  assign shift_b_o  = shift_b_q;
+  assign series_a_o = series_a_q;
+  assign series_b_o = series_b_q;
+  assign state_a_o  = state_a_q;
+  assign state_b_o  = state_b_q;
+  assign counter_o  = counter_q;
 
 endmodule
