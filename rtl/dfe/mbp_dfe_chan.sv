@@ -111,7 +111,7 @@ module mbp_dfe_chan
   logic   [SAMPLE_W-1:0] fir_result;
   index_t                count_q;
 
-  assign in_pop    = !in_empty && !fir_busy;
+  assign in_pop    = !clear && !in_empty && !fir_busy;
   assign fir_start = in_pop && in_head.completes;
 
   mbp_dfe_fir u_fir (
@@ -203,14 +203,16 @@ module mbp_dfe_chan
   logic     present;
   logic     out_lost;
 
-  assign out_lost = fir_valid && out_full;
+  // Nothing leaves the channel from the first cycle of a reset, although the
+  // FIFOs and the filter are only emptied at its end
+  assign out_lost = !clear && fir_valid && out_full;
   assign candidate = out_empty ? arrival : out_head;
-  assign candidate_valid = !out_empty || fir_valid;
+  assign candidate_valid = !clear && (!out_empty || fir_valid);
   assign fe_holds        = own.pending[candidate.bank] ? (own.pending_owner == OWNER_FE)
                                                        : (own.owner[candidate.bank] == OWNER_FE);
   assign present = candidate_valid && fe_holds;
   assign out_pop = present && !out_empty;
-  assign out_push = fir_valid && !out_full && !(present && out_empty);
+  assign out_push = !clear && fir_valid && !out_full && !(present && out_empty);
 
   mbp_dfe_fifo #(
       .WIDTH($bits(dfe_out_t)),
@@ -261,9 +263,12 @@ module mbp_dfe_chan
     end
   end
 
-  assign stored_o       = stored_q;
+  assign stored_o = stored_q;
   assign stored_index_o = stored_index_q;
-  assign next_index_o   = stored_q ? stored_index_q : out_empty ? front_q : out_head.index;
+  assign next_index_o   = stored_q ? stored_index_q
+                        : clear ? count_q
+                        : out_empty ? front_q
+                        : out_head.index;
 
   // ==========================================================================
   // Overruns
@@ -288,7 +293,7 @@ module mbp_dfe_chan
     end
   end
 
-  assign overrun_o    = out_lost_q || in_lost;
+  assign overrun_o    = (out_lost_q && !clear) || in_lost;
   assign lost_index_o = out_lost_q ? out_lost_index_q : accept_count_q;
 
 endmodule
