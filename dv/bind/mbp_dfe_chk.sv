@@ -81,6 +81,10 @@ module mbp_dfe_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) present |-> write && open)
   else mbp_tb_pkg::note_error($sformatf("%m: step is not an opening write"));
 
+  no_step_in_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) present |-> !in_reset)
+  else mbp_tb_pkg::note_error($sformatf("%m: step presented while the channel is in reset"));
+
   write_into_owned_bank :
   assert property (@(posedge clk_i) disable iff (!rst_ni) present |=> owner[$past(
       present_bank

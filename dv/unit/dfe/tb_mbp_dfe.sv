@@ -182,6 +182,9 @@ module tb_mbp_dfe;
     if (rst_n && stored && stored_index != next_index) begin
       fail("next index differs from the stored index");
     end
+    if (rst_n && cfg.reset && port.req) begin
+      fail("step presented in channel reset");
+    end
     if (rst_n && overrun) begin
       overrun_count++;
       if (overrun_count == 1) first_lost = lost_index;
@@ -337,6 +340,23 @@ module tb_mbp_dfe;
     end
   endtask
 
+  // A reset in mid-stream drops every output still in the channel
+  task automatic reset_midstream_case(input int unsigned delay);
+    run_case(16, 0, 5, 8, 1'b0);
+    check_timing = 1'b0;
+    repeat (20) begin
+      tdata  = $urandom();
+      tvalid = 1'b1;
+      tick();
+      tvalid = 1'b0;
+      repeat (5) tick();
+    end
+    repeat (delay) tick();
+    cfg.reset = 1'b1;
+    repeat (20) tick();
+    check_timing = 1'b1;
+  endtask
+
   // Without ownership eight outputs wait, the ninth and tenth are lost
   task automatic output_overrun_case();
     run_case(8, 0, 10, 8, 1'b0);
@@ -414,6 +434,9 @@ module tb_mbp_dfe;
     run_case(7, 1, 100, 12, 1'b0);
     run_case(32, 0, 90, 8, 1'b0, 3);
     run_case(64, 1, 90, 8, 1'b1, 4);
+    for (int delay = 0; delay < 12; delay++) begin
+      reset_midstream_case(delay);
+    end
     input_overrun_case();
     output_overrun_case();
     check_timing  = 1'b0;
