@@ -99,7 +99,7 @@ that measured it.
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Tests | 77 runs pass, 2 runs of the listed known issue `top_axil_regs` fail | `make test` |
+| Tests | 79 runs pass, 2 runs of the listed known issue `top_axil_regs` fail | `make test` |
 | Retire-cycle and commit-cycle mismatches in the top-level tests | 0 | `make test` |
 | Mutants | 23 rows: 20 killed, 3 proved equivalent, none waived | `make mutants` |
 | Ownership models | no error, 551,808 and 12,808 states | `make model` |
