@@ -92,7 +92,7 @@ unit and the top level. Area counts cells and macros.
      - Value
      - Target
    * - Cells, macros included
-     - 233,280
+     - 233,279
      -
    * - Registers (flop bits)
      - 37,094
@@ -101,22 +101,22 @@ unit and the top level. Area counts cells and macros.
      - 152
      -
    * - Area
-     - 105,375 um²
+     - 105,348 um²
      -
    * - Of which macros
      - 73,613 um²
      -
    * - Worst slack, netlist timing
-     - +23.7 ps
+     - -60.3 ps
      - 0 ps
    * - Total negative slack, netlist timing
-     - 0 ps
+     - -3,088 ps
      - 0 ps
    * - Failing endpoints, netlist timing
-     - 0
+     - 91
      - 0
    * - Worst slack, synthesis estimate of the layout
-     - +18 ps
+     - +16 ps
      - 0 ps
 
 Two slack figures are given. The netlist timing uses ideal clocks and wires
@@ -141,94 +141,123 @@ be counted. The table below gives their figures from the same run.
      - Area (um²)
      - Worst slack (ps)
    * - mbp_ctl
-     - 16,772
+     - 16,624
      - 2,448
      - 24
-     - 31,773.1
-     - 23.7
+     - 31,767.9
+     - -60.3
    * - mbp_vseq
-     - 6,464
+     - 6,453
      - 1,265
      - 0
-     - 856.6
-     - 317.2
+     - 854.8
+     - 249.7
    * - mbp_vlsu
-     - 4,638
+     - 4,637
      - 1,515
      - 0
-     - 706.2
-     - 623.1
+     - 706.0
+     - 562.8
    * - mbp_calu
-     - 63,112
+     - 62,554
      - 6,632
      - 0
-     - 7,983.7
-     - 330.1
+     - 7,912.1
+     - 309.3
    * - mbp_mem
-     - 21,736
+     - 21,810
      - 1,112
      - 128
-     - 46,871.1
-     - 180.2
+     - 46,874.7
+     - 88.0
    * - mbp_xbar
-     - 9,901
+     - 9,940
      - 1,638
      - 0
-     - 1,384.3
-     - 408.9
+     - 1,387.0
+     - 372.2
    * - mbp_dma
-     - 21,402
+     - 21,424
      - 5,941
      - 0
-     - 3,141.4
-     - 395.2
+     - 3,144.5
+     - 355.3
    * - mbp_dma_host
-     - 589
+     - 586
      - 169
      - 0
-     - 85.8
-     - 1,294.8
+     - 85.6
+     - 1,124.3
    * - mbp_dma_mbx
-     - 1,057
+     - 1,080
      - 290
      - 0
-     - 151.8
-     - 1,420.9
+     - 155.3
+     - 1,303.9
    * - mbp_dfe
-     - 67,022
+     - 67,262
      - 13,368
      - 0
-     - 9,830.6
-     - 176.3
+     - 9,858.9
+     - 104.6
    * - mbp_evt
-     - 20,208
+     - 20,539
      - 2,703
      - 0
-     - 2,549.9
-     - 483.5
+     - 2,561.1
+     - 274.5
    * - mbp_regdec
-     - 240
+     - 235
      - 7
      - 0
      - 27.7
-     - 1,858.5
+     - 1,640.7
    * - mbp_glb
      - 40
      - 6
      - 0
-     - 4.5
-     - 1,755.1
+     - 4.6
+     - 1,490.4
 
 A unit's slack is that of the worst path ending in it.
 
 Failing Paths
 =============
 
-No path fails in the netlist timing of this run. The run before it, whose
-RTL differed only in how the filter's delay-line shift was written, missed
-by 34.4 ps in ``mbp_mem`` (an address generator's stride register to a
-macro enable) and by 11.6 ps in ``mbp_ctl``. Neither unit had changed, so
-the spread between runs described above covers both.
+The failing paths of the netlist timing are listed below, one for each
+group of registers. Levels count the cells on the path, buffers included.
+All three start at the controller's memory-stage valid bit, which decides a
+trap and the redirect that follows it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 7 10 30 45
+
+   * - Slack (ps)
+     - Levels
+     - Unit
+     - Start and end
+     - Cause in the RTL
+   * - -60.3
+     - 25
+     - mbp_ctl
+     - ``u_ctl/mem_valid_q`` to ``u_csr.mcycle_q``
+     - The memory-stage trap decision reaches the cycle counter's update
+   * - -42.7
+     - 27
+     - mbp_ctl
+     - ``u_ctl/mem_valid_q`` to ``u_fetch.ahead_q``
+     - The trap redirect drives the fetch look-ahead
+   * - -12.1
+     - 31
+     - mbp_ctl
+     - ``u_ctl/mem_valid_q`` to an ITCM macro address
+     - The trap redirect drives the instruction memory address
+
+The controller RTL is the same as in a run on this branch that met in every
+unit (+23.7 ps in the controller), so the miss lies within the spread
+between runs described above. The front end has met in every run since
+its filter was pipelined, with between +104.6 ps and +269.5 ps.
 
 Layout Results
 ==============
@@ -282,10 +311,9 @@ Misses
 
 The following items are not met or were not run.
 
-- Setup at 2.713 ns fails after layout in ``mbp_ctl`` (section Layout
-  Results). The netlist timing of the last run meets in every unit, and
-  that of ``mbp_ctl`` and ``mbp_mem`` has missed in other runs of the same
-  RTL (section Failing Paths).
+- Setup at 2.713 ns fails in the netlist timing of ``mbp_ctl`` in the last
+  run, which met in an earlier run of the same RTL, and after layout in
+  ``mbp_ctl`` (sections Failing Paths and Layout Results).
 - Only the controller and the crossbar were run through layout. The ALU
   datapath (62,632 cells) is over 40,000 cells and has no parameter that
   reduces it.
