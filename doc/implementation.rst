@@ -110,10 +110,10 @@ unit and the top level. Area counts cells and macros.
      - +65.3 ps
      - 0 ps
    * - Total negative slack, netlist timing
-     - 0 ps
+     - -3,088 ps
      - 0 ps
    * - Failing endpoints, netlist timing
-     - 0
+     - 91
      - 0
    * - Worst slack, synthesis estimate of the layout
      - +55 ps
