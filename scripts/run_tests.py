@@ -16,7 +16,7 @@ import threading
 import time
 from pathlib import Path
 
-KEYS = {"seeds", "program", "model", "check", "param", "define", "random_init", "timeout"}
+KEYS = {"seeds", "program", "model", "check", "param", "define", "random_init", "random_seeds", "timeout"}
 REPEATED = {"param", "define"}
 BUILD_TIMEOUT = 1800
 MODEL_TIMEOUT = 600
@@ -45,6 +45,7 @@ class Test:
         self.params = []
         self.defines = []
         self.random_init = None
+        self.random_seeds = None
         self.timeout = None
         self.plusargs = []
 
@@ -79,11 +80,13 @@ def read_tests(path):
                     getattr(test, key + "s").append(value)
                 elif getattr(test, key) is not None:
                     raise ListError(f"{origin}: {key} is given twice")
-                elif key == "seeds":
+                elif key in ("seeds", "random_seeds"):
                     try:
-                        test.seeds = [int(seed) for seed in value.split(",")]
+                        setattr(test, key, [int(seed) for seed in value.split(",")])
                     except ValueError:
-                        raise ListError(f"{origin}: seeds must be integers, found '{value}'") from None
+                        raise ListError(f"{origin}: {key} must be integers, found '{value}'") from None
+                elif key == "random_init":
+                    test.random_init = [module for module in value.split(",") if module]
                 elif key == "timeout":
                     try:
                         test.timeout = float(value)
@@ -94,6 +97,14 @@ def read_tests(path):
             for param in test.params:
                 if "=" not in param:
                     raise ListError(f"{origin}: param needs NAME=VALUE, found '{param}'")
+            if test.random_seeds is not None and not test.random_init:
+                raise ListError(f"{origin}: random_seeds needs random_init")
+            if test.random_seeds is not None and test.seeds is None:
+                raise ListError(f"{origin}: random_seeds needs seeds")
+            if test.random_seeds is not None:
+                stray = sorted(set(test.random_seeds) - set(test.seeds))
+                if stray:
+                    raise ListError(f"{origin}: random_seeds names seeds the test does not run: {stray}")
             tests.append(test)
     return tests
 
@@ -213,10 +224,13 @@ class Runner:
                     "seconds": round(seconds, 1),
                     "detail": detail,
                     "log": str(log) if log else "",
+                    "random_start": seed is not None and self.random_start(test, seed),
                 }
             )
             label = "PASS" if status == "pass" else "KNOWN" if test.name in self.known else "FAIL"
             seed_text = f"seed {seed}" if seed is not None else ""
+            if seed is not None and self.random_start(test, seed):
+                seed_text += " r"
             line = f"{label:<6}{test.name:<32} {seed_text:<10} {seconds:7.1f} s"
             if detail:
                 line += f"  {status}: {detail}"
@@ -308,6 +322,12 @@ class Runner:
         for seed in seeds:
             self.run_seed(test, seed, folder, build_folder, scalars, lists, images)
 
+    @staticmethod
+    def random_start(test, seed):
+        if not test.random_init:
+            return False
+        return test.random_seeds is None or seed in test.random_seeds
+
     def run_seed(self, test, seed, folder, build_folder, scalars, lists, images):
         start = time.monotonic()
         run_folder = folder / f"seed{seed}"
@@ -328,8 +348,11 @@ class Runner:
         if test.program:
             plusargs = [f"+itcm={images['itcm']}", f"+dtcm={images['dtcm']}"] + plusargs
         random_init = []
-        if test.random_init:
-            random_init = expand(self.simulator.random_init, {"seed": seed, "module": test.random_init}, {})
+        if self.random_start(test, seed):
+            for module in test.random_init:
+                words = expand(self.simulator.random_init, {"seed": seed, "module": module}, {})
+                if words != random_init[-len(words):]:
+                    random_init.extend(words)
         lists = dict(lists, plusargs=plusargs, random_init=random_init)
 
         timeout = test.timeout or self.default_timeout
