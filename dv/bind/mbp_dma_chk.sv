@@ -147,7 +147,7 @@ module mbp_dma_chk
                            "%m: W valid or payload changed while waiting at cycle end %0t", $time));
 
   valid_low_in_reset :
-  assert property (@(posedge clk_i) $past(!rst_ni) |-> !arvalid && !awvalid && !wvalid)
+  assert property (@(posedge clk_i) !rst_ni |=> !arvalid && !awvalid && !wvalid)
   else mbp_tb_pkg::note_error($sformatf("%m: a valid is high in reset at cycle end %0t", $time));
 
   // ==========================================================================

@@ -43,16 +43,18 @@ module mbp_tb_handshake_checker #(
 
   // Reset is synchronous, so the outputs of the block are low from the cycle
   // after the first reset edge. Valid stays low in the first cycle out of reset
-  // because no state has yet left reset.
+  // because no state has yet left reset. The properties start at a reset
+  // edge rather than use $past, whose value before the first edge is the
+  // reset level and would judge the power-up state.
   if (VALID_FROM_DUT) begin : g_valid_reset
     valid_low_in_reset :
-    assert property (@(posedge clk_i) $past(!rst_ni) |-> !valid_i)
+    assert property (@(posedge clk_i) !rst_ni |=> !valid_i)
     else mbp_tb_pkg::note_error($sformatf("%m: %s valid %b in reset", NAME, $sampled(valid_i)));
   end
 
   if (READY_FROM_DUT) begin : g_ready_reset
     ready_low_in_reset :
-    assert property (@(posedge clk_i) $past(!rst_ni) && !rst_ni |-> !ready_i)
+    assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !ready_i)
     else mbp_tb_pkg::note_error($sformatf("%m: %s ready %b in reset", NAME, $sampled(ready_i)));
   end
 
