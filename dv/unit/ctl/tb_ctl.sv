@@ -546,7 +546,7 @@ module tb_ctl;
   // ==========================================================================
   // Timing checks against the pipeline's retire port
   // ==========================================================================
-  longint        expect_entry_cycle;
+  longint        expect_entry_cycle = -1;
   logic   [15:0] started_entry;
   logic          first_retire_seen;
 
