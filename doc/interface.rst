@@ -166,12 +166,15 @@ what it leaves running.
 
 ``GLB_CTRL.CORE_RST`` is 1 after a hard reset, so the core is held in reset
 until the host writes 0. No port accepts a transfer while the logic behind
-it is in reset. During a hard reset every ``ready`` and ``valid`` output is
-low. During a core reset the host gets SLVERR for the VALU, VMAC and CGEN
-pages and for the trigger registers of the EVT page. A front-end channel in
-reset or disabled holds its ``tready`` low. While a DMA abort is in
-progress the DMA accepts no new start. The first cycle after a reset ends
-is a normal cycle: a request presented in it is served.
+it is in reset. ``rst_ni`` acts at the rising edges of ``clk_i``, so during a
+hard reset every ``ready`` and ``valid`` output is low from the cycle after
+the first edge with ``rst_ni`` low. Every ``valid`` output is also low in
+the first cycle after a hard reset, because no request is pending then.
+During a core reset the host gets SLVERR for the VALU, VMAC and CGEN pages
+and for the trigger registers of the EVT page (offsets 0x100 to 0x1FF). A
+front-end channel in reset or disabled holds its ``tready`` low. While a DMA
+abort is in progress the DMA accepts no new start. The first cycle after a
+reset ends is a normal cycle: a request presented in it is served.
 
 Address map
 ===========
@@ -1819,10 +1822,13 @@ not its timing.
   is ignored while idle or while the DMA is already stopping. A
   ``DMA_CTRL`` write that sets both START and ABORT is an abort only, so it
   never starts a list.
-* A START in the first cycle with BUSY at 0 is taken. A ``DMA_HEAD`` write
-  while busy applies to the next START. ``DMA_CUR_DESC`` holds the
+* A START in the first cycle with BUSY at 0 is taken. BUSY is 1 from the
+  cycle after a START is taken and never rises without one. A ``DMA_HEAD``
+  write while busy applies to the next START. ``DMA_CUR_DESC`` holds the
   descriptor whose first burst was issued most recently, and START does not
   clear it.
+* After an ABORT write the DMA presents no new AR or AW request from the
+  second cycle on. A request that is already valid waits for its handshake.
 
 Host interface
 ==============
