@@ -394,6 +394,52 @@ module tb #(
       .payload_i({m_axi_rid, m_axi_rdata, m_axi_rresp, m_axi_rlast})
   );
 
+  // Core reset, DMA page writes and BUSY for the reset rules
+  logic        core_in_reset;
+  logic        dma_busy;
+  logic        dma_page_write;
+  logic [11:0] dma_page_offset;
+  logic [31:0] dma_page_wdata;
+
+  assign core_in_reset = dut.core_rst;
+  assign dma_busy = dut.u_dma.busy_o;
+  assign dma_page_write = dut.page_bus[mbp_pkg::PAGE_DMA].req && dut.page_bus[mbp_pkg::PAGE_DMA].we;
+  assign dma_page_offset = dut.page_bus[mbp_pkg::PAGE_DMA].addr[11:0];
+  assign dma_page_wdata = dut.page_bus[mbp_pkg::PAGE_DMA].wdata;
+
+  mbp_tb_reset_checker check_reset (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .core_in_reset_i     (core_in_reset),
+      .s_axil_awaddr_i     (s_axil_awaddr),
+      .s_axil_awvalid_i    (s_axil_awvalid),
+      .s_axil_awready_i    (s_axil_awready),
+      .s_axil_wvalid_i     (s_axil_wvalid),
+      .s_axil_wready_i     (s_axil_wready),
+      .s_axil_bresp_i      (s_axil_bresp),
+      .s_axil_bvalid_i     (s_axil_bvalid),
+      .s_axil_bready_i     (s_axil_bready),
+      .s_axil_araddr_i     (s_axil_araddr),
+      .s_axil_arvalid_i    (s_axil_arvalid),
+      .s_axil_arready_i    (s_axil_arready),
+      .s_axil_rresp_i      (s_axil_rresp),
+      .s_axil_rvalid_i     (s_axil_rvalid),
+      .s_axil_rready_i     (s_axil_rready),
+      .m_axi_awvalid_i     (m_axi_awvalid),
+      .m_axi_awready_i     (m_axi_awready),
+      .m_axi_wvalid_i      (m_axi_wvalid),
+      .m_axi_bready_i      (m_axi_bready),
+      .m_axi_arvalid_i     (m_axi_arvalid),
+      .m_axi_arready_i     (m_axi_arready),
+      .m_axi_rready_i      (m_axi_rready),
+      .s_axis_ant0_tready_i(s_axis_ant0_tready),
+      .s_axis_ant1_tready_i(s_axis_ant1_tready),
+      .dma_write_i         (dma_page_write),
+      .dma_offset_i        (dma_page_offset),
+      .dma_wdata_i         (dma_page_wdata),
+      .dma_busy_i          (dma_busy)
+  );
+
   // ==========================================================================
   // Test state
   // ==========================================================================
@@ -403,6 +449,7 @@ module tb #(
   bit                     program_done = 1'b0;
   logic            [31:0] end_code = '0;
   longint unsigned        core_release_cycle = 0;
+  bit                     poll_hold = 1'b0;
 
   // ==========================================================================
   // Test hooks
@@ -496,12 +543,14 @@ module tb #(
     end
   endtask
 
-  // A poll cut off by a reset from a hook is repeated
+  // A poll cut off by a reset from a hook is repeated. A hook sets poll_hold
+  // to keep the read channel free for accesses at exact cycles.
   task automatic wait_for_end();
     logic [31:0] value;
     logic [ 1:0] resp;
     forever begin
       repeat (POLL_CYCLES) @(posedge clk);
+      wait (!poll_hold);
       host.try_read(HOST_MBX_C2H_MSG0, value, resp);
       if (host.read_aborted) continue;
       if (resp !== RESP_OKAY) begin
