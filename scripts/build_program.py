@@ -16,6 +16,11 @@ ITCM_BYTES = 64 * 1024
 DTCM_BASE = 0x0001_0000
 DTCM_BYTES = 8 * 1024
 
+# Second link for the ISA reference, which keeps its own devices at the
+# bottom of the address space. It also writes tohost at the program's end.
+REFERENCE_OFFSET = 0x8000_0000
+REFERENCE_DEFINE = "MBP_HOST_EXIT"
+
 SHT_PROGBITS = 1
 SHF_ALLOC = 0x2
 
@@ -101,13 +106,20 @@ def main():
     flags = shlex.split(environment("PROGRAM_FLAGS", "-march=rv32im_zicsr -mabi=ilp32 -O2 -nostdlib -nostartfiles -static"))
 
     elf = outdir / f"{name}.elf"
+    reference = outdir / f"{name}.ref.elf"
+    compile_command = (
+        [prefix + "gcc"]
+        + flags
+        + ["-I", str(root / "sw" / "include"), "-I", str(source.parent)]
+        + ["-T", str(root / "sw" / "link.ld")]
+        + [str(root / "sw" / "crt0.S"), str(source)]
+    )
     try:
+        run(compile_command + ["-o", str(elf)])
         run(
-            [prefix + "gcc"]
-            + flags
-            + ["-I", str(root / "sw" / "include"), "-I", str(source.parent)]
-            + ["-T", str(root / "sw" / "link.ld"), "-o", str(elf)]
-            + [str(root / "sw" / "crt0.S"), str(source)]
+            compile_command
+            + [f"-D{REFERENCE_DEFINE}", f"-Wl,--defsym=LINK_OFFSET={REFERENCE_OFFSET:#x}", "-Wl,--no-warn-rwx-segments"]
+            + ["-o", str(reference)]
         )
         with open(outdir / f"{name}.dis", "w", encoding="ascii") as listing:
             subprocess.run([prefix + "objdump", "-d", str(elf)], check=True, stdout=listing)

@@ -6,9 +6,12 @@
 OUTPUT_ARCH(riscv)
 ENTRY(_start)
 
+/* The second link for the ISA reference moves the code by LINK_OFFSET */
+LINK_OFFSET = DEFINED(LINK_OFFSET) ? LINK_OFFSET : 0;
+
 MEMORY
 {
-  ITCM (rx)  : ORIGIN = 0x00000000, LENGTH = 64K
+  ITCM (rx)  : ORIGIN = 0x00000000 + LINK_OFFSET, LENGTH = 64K
   DTCM (rw)  : ORIGIN = 0x00010000, LENGTH = 8K
 }
 
@@ -20,6 +23,12 @@ SECTIONS
   .text : {
     KEEP(*(.text.start))
     *(.text .text.*)
+  } > ITCM
+
+  /* Exit code and words of the second link, after all code so nothing moves */
+  .host : ALIGN(8) {
+    *(.host_exit)
+    *(.tohost)
   } > ITCM
 
   /* The controller cannot load from ITCM, so constants live in DTCM */
