@@ -7,6 +7,8 @@ import argparse
 import sys
 
 SELF_LOOP = 0x0000006F
+OPCODE_AUIPC = 0x17
+MASK32 = 0xFFFFFFFF
 CONTEXT = 4
 FIELDS = ("pc", "insn", "rd", "value", "addr", "data")
 
@@ -33,10 +35,33 @@ def read_log(path):
     return commits
 
 
-def differs(left, right):
-    """Names of the fields that differ; store fields count only where both logs have them."""
+def differs(left, right, offset=0, window=0):
+    """Names of the fields that differ; store fields count only where both logs have them.
+
+    With a link offset, a value or store data of the reference may be a code
+    address of the moved link, so it also matches the same address unmoved.
+    An AUIPC that reaches data from the moved code differs by the offset in
+    its upper immediate, and any other AUIPC by the offset in its result.
+    """
     width = min(len(left), len(right))
-    return [FIELDS[k] for k in range(width) if left[k] != right[k]]
+    names = []
+    for k in range(width):
+        if left[k] == right[k]:
+            continue
+        if offset and FIELDS[k] in ("value", "data") and right[k] < window and left[k] == right[k] + offset:
+            continue
+        if offset and FIELDS[k] == "value" and right[1] & 0x7F == OPCODE_AUIPC and left[k] == (right[k] + offset) & MASK32:
+            continue
+        if offset and FIELDS[k] == "insn" and moved_auipc(left[k], right[k], offset):
+            continue
+        names.append(FIELDS[k])
+    return names
+
+
+def moved_auipc(reference, actual, offset):
+    if reference & 0xFFF != actual & 0xFFF or actual & 0x7F != OPCODE_AUIPC:
+        return False
+    return ((actual >> 12) - (reference >> 12)) & 0xFFFFF == (offset >> 12) & 0xFFFFF
 
 
 def show(label, commits, index):
@@ -51,6 +76,10 @@ def main():
     parser = argparse.ArgumentParser(description="Compare two commit logs (PC INSN RD VALUE [ADDR DATA]).")
     parser.add_argument("expected", help="reference log, such as the ISA simulator's")
     parser.add_argument("actual", help="log under test, such as the controller's commit trace")
+    parser.add_argument("--link-offset", type=lambda text: int(text, 0), default=0,
+                        help="offset of the reference's link; its values and store data may carry it")
+    parser.add_argument("--link-window", type=lambda text: int(text, 0), default=0x1_0000,
+                        help="bytes of the moved memory from address 0")
     args = parser.parse_args()
 
     try:
@@ -66,7 +95,7 @@ def main():
             return 1
 
     for index, (left, right) in enumerate(zip(expected, actual)):
-        fields = differs(left[1], right[1])
+        fields = differs(left[1], right[1], args.link_offset, args.link_window)
         if fields:
             print(f"compare_commits: commit {index} differs in {', '.join(fields)}")
             show("expected", expected, index)

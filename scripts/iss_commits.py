@@ -1,13 +1,17 @@
 #!/usr/bin/env python3
 # ============================================================================
-# iss_commits.py  Commit log of a program on the ISA simulator
+# iss_commits.py  Commit log of a program on Spike
 # ============================================================================
-"""Write the commit log of a program run on the ISA simulator.
+"""Write the commit log of a program run on Spike.
 
-The simulator runs in user mode and dumps the register file before every
-instruction, so each register write is read off the next dump. The register
-page is not mapped there, so the program's store to the mailbox faults and
-ends the run. That store is written as the last commit.
+The program is the second link of build_program.py, whose code is moved up
+by the link offset because Spike keeps its debug module and boot ROM where
+the ITCM lies. Data stays in the DTCM at its own address. The offset is
+taken off every PC and store address, so the log reads as if the program
+ran at its own addresses. Register values and store data keep it, because
+a code address there cannot be told from a number; compare_commits.py
+--link-offset accepts either. The run ends after the program's store to
+the mailbox.
 """
 
 import argparse
@@ -15,54 +19,36 @@ import os
 import re
 import subprocess
 import sys
-import time
 
-MAILBOX_ADDR = 0x00028010
-SELF_LOOP = 0x0000006F
+LINK_OFFSET = 0x8000_0000
+LINK_WINDOW = 0x1_0000
+DTCM_BASE = 0x0001_0000
+DTCM_BYTES = 0x2000
+REGISTER_BASE = 0x0002_0000
+REGISTER_BYTES = 0x1_0000
+MAILBOX_ADDR = 0x0002_8010
 
-# ============================================================================
-# Decode
-# ============================================================================
-
-OPCODE_LOAD = 0x03
-OPCODE_OP_IMM = 0x13
-OPCODE_AUIPC = 0x17
 OPCODE_STORE = 0x23
-OPCODE_OP = 0x33
-OPCODE_LUI = 0x37
-OPCODE_JALR = 0x67
-OPCODE_JAL = 0x6F
-OPCODE_SYSTEM = 0x73
-
-WRITES_RD = {
-    OPCODE_LOAD,
-    OPCODE_OP_IMM,
-    OPCODE_AUIPC,
-    OPCODE_OP,
-    OPCODE_LUI,
-    OPCODE_JALR,
-    OPCODE_JAL,
-}
-
 STORE_MASK = {0: 0xFF, 1: 0xFFFF, 2: 0xFFFFFFFF}
 
-
-def writes_rd(insn):
-    opcode = insn & 0x7F
-    if opcode == OPCODE_SYSTEM:
-        return (insn >> 12) & 0x7 != 0
-    return opcode in WRITES_RD
+COMMIT_LINE = re.compile(r"^core\s+\d+:\s+\d\s+0x([0-9a-f]+)\s+\(0x([0-9a-f]+)\)(.*)$")
+REG_WRITE = re.compile(r"\bx(\d+)\s+0x([0-9a-f]+)")
+MEM_ACCESS = re.compile(r"\bmem\s+0x([0-9a-f]+)(?:\s+0x([0-9a-f]+))?")
 
 
-def store_access(insn, regs):
-    rs1 = (insn >> 15) & 0x1F
-    rs2 = (insn >> 20) & 0x1F
-    offset = ((insn >> 25) << 5) | ((insn >> 7) & 0x1F)
-    if offset & 0x800:
-        offset -= 0x1000
-    address = (regs[rs1] + offset) & 0xFFFFFFFF
-    data = regs[rs2] & STORE_MASK.get((insn >> 12) & 0x7, 0xFFFFFFFF)
-    return address, data
+def simulator_command(elf):
+    memories = ",".join(
+        f"{base:#x}:{size:#x}"
+        for base, size in ((DTCM_BASE, DTCM_BYTES), (REGISTER_BASE, REGISTER_BYTES), (LINK_OFFSET, LINK_WINDOW))
+    )
+    return ["spike", "--isa=rv32im", "--priv=m", f"-m{memories}", "--log-commits", elf]
+
+
+def local(address):
+    """An address inside the moved memories, at its place in the block."""
+    if LINK_OFFSET <= address < LINK_OFFSET + LINK_WINDOW:
+        return address - LINK_OFFSET
+    return address
 
 
 def commit_line(pc, insn, rd, value, store=None):
@@ -72,115 +58,56 @@ def commit_line(pc, insn, rd, value, store=None):
     return line
 
 
-# ============================================================================
-# Simulator log
-# ============================================================================
-
-INSN_LINE = re.compile(r"^0x([0-9a-f]+):\s+([0-9a-f]{8})\s")
-PC_LINE = re.compile(r"^\s*pc\s+([0-9a-f]+)\s*$")
-REG_FIELD = re.compile(r"x(\d+)/\w+\s+([0-9a-f]+)")
-
-
-def states(stream):
-    """Yield (pc, regs) before each instruction, and the words seen so far."""
-    words = {}
-    pc = None
-    regs = {}
+def commits(stream):
+    """Yield (pc, insn, rd, value, store) for each commit of the program."""
     for raw in stream:
-        line = raw.rstrip("\n")
-        match = INSN_LINE.match(line)
-        if match:
-            words[int(match.group(1), 16)] = int(match.group(2), 16)
+        match = COMMIT_LINE.match(raw.strip())
+        if not match:
             continue
-        match = PC_LINE.match(line)
-        if match:
-            pc = int(match.group(1), 16)
-            regs = {}
-            continue
-        if pc is None:
-            continue
-        for number, value in REG_FIELD.findall(line):
-            regs[int(number)] = int(value, 16)
-        if len(regs) == 32:
-            yield pc, regs, words
-            pc = None
+        pc = int(match.group(1), 16)
+        insn = int(match.group(2), 16)
+        rest = match.group(3)
 
+        # The boot ROM runs first and jumps to the entry point
+        if pc < LINK_OFFSET:
+            continue
 
-def simulator_command(elf):
-    return [
-        "qemu-riscv32",
-        "-cpu",
-        "rv32i,m=true,zicsr=true",
-        "-B",
-        "0x100000000",
-        "-one-insn-per-tb",
-        "-d",
-        "in_asm,cpu,nochain",
-        elf,
-    ]
+        rd, value = 0, 0
+        write = REG_WRITE.search(rest)
+        if write and int(write.group(1)) != 0:
+            rd, value = int(write.group(1)), int(write.group(2), 16)
+
+        store = None
+        access = MEM_ACCESS.search(rest)
+        if (insn & 0x7F) == OPCODE_STORE and access and access.group(2):
+            mask = STORE_MASK.get((insn >> 12) & 0x7, 0xFFFFFFFF)
+            store = (local(int(access.group(1), 16)), int(access.group(2), 16) & mask)
+        yield local(pc), insn, rd, value, store
 
 
 def run(elf, out, max_insns, timeout):
     command = simulator_command(elf)
-    process = subprocess.Popen(
-        command,
-        stdout=subprocess.DEVNULL,
-        stderr=subprocess.PIPE,
-        text=True,
-    )
-    start = time.monotonic()
-    previous = None
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, timeout=timeout, check=False)
+    except subprocess.TimeoutExpired:
+        return 0, None, f"no end after {timeout} s"
+
     count = 0
-    end = None
-
-    for pc, regs, words in states(process.stderr):
-        if previous is not None:
-            prev_pc, prev_regs, prev_insn = previous
-            rd = (prev_insn >> 7) & 0x1F
-            store = None
-            if (prev_insn & 0x7F) == OPCODE_STORE:
-                store = store_access(prev_insn, prev_regs)
-            if writes_rd(prev_insn) and rd != 0:
-                out.write(commit_line(prev_pc, prev_insn, rd, regs[rd], store) + "\n")
-            else:
-                out.write(commit_line(prev_pc, prev_insn, 0, 0, store) + "\n")
-            count += 1
-        if pc not in words:
-            end = f"no instruction word logged at pc {pc:08x}"
-            break
-        insn = words[pc]
-        if insn == SELF_LOOP:
-            end = "self loop"
-            break
-        previous = (pc, dict(regs), insn)
+    for pc, insn, rd, value, store in commits(result.stderr.splitlines()):
+        out.write(commit_line(pc, insn, rd, value, store) + "\n")
+        count += 1
+        if store is not None and store[0] == MAILBOX_ADDR:
+            return count, store[1], None
         if count >= max_insns:
-            end = f"more than {max_insns} instructions"
-            break
-        if time.monotonic() - start > timeout:
-            end = f"more than {timeout} s"
-            break
+            return count, None, f"more than {max_insns} instructions"
 
-    if process.poll() is None:
-        process.kill()
-    process.wait()
-
-    # The last instruction logged did not retire on the simulator
-    if end is None and previous is not None:
-        last_pc, last_regs, last_insn = previous
-        if (last_insn & 0x7F) == OPCODE_STORE:
-            address, data = store_access(last_insn, last_regs)
-            if address == MAILBOX_ADDR:
-                out.write(commit_line(last_pc, last_insn, 0, 0, (address, data)) + "\n")
-                return count + 1, data, None
-        end = f"stopped at pc {last_pc:08x} (insn {last_insn:08x}) without a mailbox store"
-    if end is None:
-        end = "the simulator logged no instruction"
-    return count, None, end
+    tail = "; ".join(result.stderr.strip().splitlines()[-3:])
+    return count, None, f"no mailbox store, exit {result.returncode}: {tail}"
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("elf", help="linked program")
+    parser.add_argument("elf", help="second link of the program, from build_program.py")
     parser.add_argument("log", help="commit log to write")
     parser.add_argument("--max-insns", type=int, default=1_000_000)
     parser.add_argument("--timeout", type=float, default=120.0)
@@ -194,7 +121,7 @@ def main():
         try:
             count, mailbox, problem = run(args.elf, out, args.max_insns, args.timeout)
         except FileNotFoundError as error:
-            print(f"iss_commits: cannot start the ISA simulator: {error}", file=sys.stderr)
+            print(f"iss_commits: cannot start Spike: {error}", file=sys.stderr)
             return 2
 
     if problem is not None:

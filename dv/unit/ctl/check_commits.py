@@ -10,6 +10,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[3]
 PUSH_FIELDS = 8
+LINK_OFFSET = 0x8000_0000
 
 
 def run(command, log):
@@ -47,16 +48,23 @@ def read_pushes(path):
 # ============================================================================
 
 
-def check_iss(elf, trace, folder):
+def check_iss(elf, trace, folder, user_mode):
     if short_form(trace, folder / "commit.short") == 0:
         print(f"check_commits: {trace} holds no commit")
         return False
     iss_log = folder / "commit.iss"
-    if run([sys.executable, ROOT / "scripts" / "iss_commits.py", elf, iss_log], folder / "iss.log") != 0:
+    compare = [sys.executable, ROOT / "scripts" / "compare_commits.py"]
+    if user_mode:
+        command = [sys.executable, ROOT / "scripts" / "iss_user_commits.py", elf, iss_log]
+    else:
+        reference = Path(elf).with_suffix(".ref.elf")
+        command = [sys.executable, ROOT / "scripts" / "iss_commits.py", reference, iss_log]
+        compare += ["--link-offset", hex(LINK_OFFSET)]
+    if run(command, folder / "iss.log") != 0:
         print(f"check_commits: the ISA simulator failed, see {folder / 'iss.log'}")
         return False
     log = folder / "compare_iss.log"
-    code = run([sys.executable, ROOT / "scripts" / "compare_commits.py", iss_log, folder / "commit.short"], log)
+    code = run(compare + [iss_log, folder / "commit.short"], log)
     print(last_line(log))
     return code == 0
 
@@ -91,7 +99,9 @@ def main():
     parser = argparse.ArgumentParser(description="Compare a controller commit trace with the ISA simulator and the model.")
     parser.add_argument("elf", help="linked program")
     parser.add_argument("trace", help="commit trace of the controller")
-    parser.add_argument("--iss", action="store_true", help="compare with the ISA simulator")
+    parser.add_argument("--iss", action="store_true", help="compare with the ISA reference")
+    parser.add_argument("--iss-user", action="store_true",
+                        help="compare with the user-mode ISA simulator, for programs whose data depends on the PC")
     parser.add_argument("--model", action="store_true", help="compare every cycle with the model, run without a scenario")
     parser.add_argument("--model-trace", help="compare every cycle with this trace of the model")
     parser.add_argument("--model-pushes", help="vector queue pushes of the model")
@@ -100,7 +110,7 @@ def main():
 
     trace = Path(args.trace)
     folder = trace.parent
-    if not (args.iss or args.model or args.model_trace):
+    if not (args.iss or args.iss_user or args.model or args.model_trace):
         print("check_commits: nothing to compare")
         return 2
     if bool(args.model_pushes) != bool(args.pushes):
@@ -109,8 +119,8 @@ def main():
 
     try:
         passed = True
-        if args.iss:
-            passed &= check_iss(args.elf, trace, folder)
+        if args.iss or args.iss_user:
+            passed &= check_iss(args.elf, trace, folder, args.iss_user)
         if args.model or args.model_trace:
             passed &= check_model(args.elf, trace, folder, args.model_trace)
         if args.pushes:
