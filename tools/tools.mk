@@ -123,4 +123,5 @@ TOOL_VERSIONS := \
     "sby --version" \
     "rumur --version" \
     "$(RISCV_PREFIX)gcc --version" \
+    "spike --help" \
     "qemu-riscv32 --version"
