@@ -130,12 +130,21 @@ module mbp_tb_reset_checker (
     return 1'b0;
   endfunction
 
+  // Responses that the core reset state decides
+  logic write_judged;
+  logic read_judged;
+  logic write_wrong;
+  logic read_wrong;
+
+  assign write_judged = s_axil_bvalid_i && s_axil_bready_i && write_open_q && !write_mixed_q &&
+      write_reset_q == core_in_reset_i;
+  assign read_judged = s_axil_rvalid_i && s_axil_rready_i && read_open_q && !read_mixed_q &&
+      read_reset_q == core_in_reset_i;
+  assign write_wrong = wrong_response(write_addr_q, write_reset_q, s_axil_bresp_i);
+  assign read_wrong = wrong_response(read_addr_q, read_reset_q, s_axil_rresp_i);
+
   core_reset_write_response :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s_axil_bvalid_i && s_axil_bready_i &&
-      write_open_q && !write_mixed_q && write_reset_q == core_in_reset_i |->
-      !wrong_response(
-      write_addr_q, write_reset_q, s_axil_bresp_i
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_judged |-> !write_wrong)
   else
     note_error($sformatf(
                "%m: write 0x%h answered %0d with the core reset at %b",
@@ -145,11 +154,7 @@ module mbp_tb_reset_checker (
                ));
 
   core_reset_read_response :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s_axil_rvalid_i && s_axil_rready_i &&
-      read_open_q && !read_mixed_q && read_reset_q == core_in_reset_i |->
-      !wrong_response(
-      read_addr_q, read_reset_q, s_axil_rresp_i
-  ))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_judged |-> !read_wrong)
   else
     note_error($sformatf(
                "%m: read 0x%h answered %0d with the core reset at %b",
@@ -165,6 +170,9 @@ module mbp_tb_reset_checker (
   logic abort_write;
   logic stopping_q;
   logic stop_grace_q;
+  logic ar_waiting_q;
+  logic aw_waiting_q;
+  logic new_request;
 
   assign start_write = dma_write_i && dma_offset_i == DMA_CTRL_OFFSET &&
       dma_wdata_i[DMA_CTRL_START] && !dma_wdata_i[DMA_CTRL_ABORT];
@@ -177,6 +185,8 @@ module mbp_tb_reset_checker (
     if (!rst_ni) begin
       stopping_q   <= 1'b0;
       stop_grace_q <= 1'b0;
+      ar_waiting_q <= 1'b0;
+      aw_waiting_q <= 1'b0;
     end else begin
       stop_grace_q <= abort_write && dma_busy_i && !stopping_q;
       if (abort_write && dma_busy_i) begin
@@ -184,16 +194,16 @@ module mbp_tb_reset_checker (
       end else if (!dma_busy_i) begin
         stopping_q <= 1'b0;
       end
+      ar_waiting_q <= m_axi_arvalid_i && !m_axi_arready_i;
+      aw_waiting_q <= m_axi_awvalid_i && !m_axi_awready_i;
     end
   end
 
+  // A valid that was not waiting for its handshake is a new request
+  assign new_request = (m_axi_arvalid_i && !ar_waiting_q) || (m_axi_awvalid_i && !aw_waiting_q);
+
   abort_issues_nothing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stopping_q && !stop_grace_q |->
-      !(m_axi_arvalid_i && !$past(
-      m_axi_arvalid_i && !m_axi_arready_i
-  )) && !(m_axi_awvalid_i && !$past(
-      m_axi_awvalid_i && !m_axi_awready_i
-  )))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stopping_q && !stop_grace_q |-> !new_request)
   else note_error($sformatf("%m: a new DMA request during an abort at cycle end %0t", $time));
 
   start_taken_when_idle :
