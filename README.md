@@ -86,8 +86,11 @@ and `make pnr` run synthesis and the layout flow. `.ci/run` installs what
 the flow needs and runs `make lint test elab mutants`. The tools that run
 each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
 
-Spike is not served as a package here, so scalar programs are compared
-with QEMU in user mode instead, for the reason given in tools/README.rst.
+Scalar programs are compared with Spike through a second link of each
+program at 0x8000_0000, and the random programs, whose data depends on the
+PC, with QEMU in user mode, for the reasons given in tools/README.rst.
+Every unit and top-level test starts the design's registers random on one
+of its seeds.
 
 ## Measured results
 
@@ -96,7 +99,7 @@ that measured it.
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Tests | 77 runs pass, 2 runs of the listed known issue `top_axil_regs` fail | `make test` |
+| Tests | 129 runs pass (64 of them from random registers), 2 runs of the listed known issue `top_axil_regs` fail | `make test` |
 | Retire-cycle and commit-cycle mismatches in the top-level tests | 0 | `make test` |
 | Mutants | 23 rows: 20 killed, 3 proved equivalent, none waived | `make mutants` |
 | Ownership models | no error, 551,808 and 12,808 states | `make model` |
