@@ -50,7 +50,7 @@ module tb_ctl;
   logic   clk = 1'b0;
   logic   hard_rst_n = 1'b0;
   logic   core_hold = 1'b1;
-  logic   core_rst_n;
+  logic   core_rst_n = 1'b0;
   logic   core_in_reset;
   longint cycle;
 
@@ -61,8 +61,9 @@ module tb_ctl;
     end
   end
 
-  // The core reset is registered, as the top makes it from CORE_RST
-  always_ff @(posedge clk) begin
+  // The core reset is registered, as the top makes it from CORE_RST. It
+  // starts asserted, so a random start of the whole testbench begins in reset.
+  always @(posedge clk) begin
     core_rst_n <= hard_rst_n && !core_hold;
   end
 
