@@ -32,8 +32,6 @@ check and every missed target, each with its reason.
      - Spike runs a second link of each program with the code moved to 0x8000_0000. It checks ``ctl_smoke``, ``ctl_alu``, ``ctl_priv``, ``ctlt_branch`` and ``ctlt_muldiv``. The random programs use AUIPC results as data, so the moved link changes them, and they are still compared with QEMU in user mode. The other controller programs read counters, ``marchid``, the register region or the hardware loop CSRs, whose values are the platform's own, and are checked against the reference model only
    * - Random start state checks only the named modules
      - Each test starts the registers and memories of its design unit random (``random_init=``) on one seed, and the testbench models keep their four-state start. Five random seeds of every test exposed no flop, so no RTL change was needed. A deliberately unreset ``in_job_q`` of the controller failed the four-state seeds of ``ctl_irq`` and ``ctl_model_irq`` but passed their random seeds, so both starts are kept
-   * - Random start seed of ``alu_datapath`` fails on the coverage simulator
-     - ``make test-verilator TESTS=alu_datapath`` fails seed 2, which the coverage simulator starts with every variable of the testbench random. The ``count_range`` property of ``mbp_vlsu_chk`` fires at the first clock edge, while the reset input is low. Seeds 3 to 5 and the main simulator pass, and a small design with the same property does not fire, so the cause is not found yet. ``make coverage`` reports this run as failed
    * - Reset checks look inside the block
      - The port-level reset checker and the two new top-level tests take the core reset from ``GLB_CTRL``, DMA_STATUS.BUSY, the DMA page writes and VSEQ_STATUS.BUSY from internal signals rather than from host reads, so they follow those signals' names. The front end's channel reset rule is left to the front end's own checker
    * - Hard reset in mid-traffic keeps its first run unchecked

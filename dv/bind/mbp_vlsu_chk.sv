@@ -88,10 +88,15 @@ module mbp_vlsu_chk
   ))
   else $error("vlsu: S step of %0d results beyond what the S port takes", s_count_i);
 
-  count_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (a_req_i |-> a_count_i inside {[1 : 4]}) and (s_req_i |-> s_count_i inside {[1 : 4]}))
-  else $error("vlsu: step count out of range");
+  // The coverage simulator drops disable iff on an and of two implications,
+  // so each port has its own property.
+  a_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) a_req_i |-> a_count_i inside {[1 : 4]})
+  else $error("vlsu: A step count out of range");
+
+  s_count_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s_req_i |-> s_count_i inside {[1 : 4]})
+  else $error("vlsu: S step count out of range");
 
   // ==========================================================================
   // Unused lanes hold their input registers
