@@ -13,6 +13,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from mbp_model import iss, xbar  # noqa: E402
+from mbp_model.cgen import CgenRegisters, CodeGenerator, ModelOrderError  # noqa: E402
 from mbp_model.ctl_timing import Commit, Controller, ModelError  # noqa: E402
 from mbp_model.dma import Dma, DmaModelError, SystemMemory, read_rows, ROW_BYTES  # noqa: E402
 from mbp_model.glb import Global  # noqa: E402
@@ -176,7 +177,8 @@ class TopModel:
         self.registers = iss.SpecRegisters()
         self.ownership = xbar.Ownership()
         self.banks = xbar.Banks()
-        self.alu = AluCluster(self.ownership, self.banks)
+        self.codegen = CodeGenerator()
+        self.alu = AluCluster(self.ownership, self.banks, self.codegen)
         self.dma = Dma(
             memory,
             self.ownership,
@@ -195,6 +197,7 @@ class TopModel:
         self.registers.attach(2, xbar.XbarRegisters(self.ownership, self.banks))
         self.registers.attach(3, self.dma)
         self.registers.attach(4, VseqRegisters(self.alu))
+        self.registers.attach(6, CgenRegisters(self.codegen, self.alu))
         self.registers.attach(8, self.mailbox)
         self.controller = self.new_controller(data)
         self.runs = []
@@ -242,8 +245,10 @@ class TopModel:
         for index, value in enumerate(self.core_reset.get("mailbox_h2c", [])):
             self.mailbox.h2c[index] = number(value)
 
-        self.alu = AluCluster(self.ownership, self.banks)
+        self.codegen = CodeGenerator()
+        self.alu = AluCluster(self.ownership, self.banks, self.codegen)
         self.registers.attach(4, VseqRegisters(self.alu))
+        self.registers.attach(6, CgenRegisters(self.codegen, self.alu))
         if self.measured:
             self.measured.segment += 1
         self.controller = self.new_controller(bytes(hart.dtcm))
@@ -317,7 +322,7 @@ def main():
     status = 0
     try:
         model.run()
-    except (ModelError, iss.ProgramError, DmaModelError, UnsupportedError) as error:
+    except (ModelError, iss.ProgramError, DmaModelError, UnsupportedError, ModelOrderError) as error:
         print(f"run_top: {error}", file=sys.stderr)
         status = 1
 

@@ -26,6 +26,9 @@ RATES = [Fraction(4), Fraction(2), Fraction(1), Fraction(1, 2), Fraction(1, 4), 
 CFG_A0, CFG_A1, CFG_B0, CFG_B1, CFG_S0, CFG_S1, CFG_POST, CFG_CODE, CFG_CTXBASE = range(9)
 ALU_CFG_COUNT = 9
 
+CSRC_INSTR, CSRC_CTX, CSRC_CTXB, CSRC_COMP = range(4)
+CONJUGATE = 1 << 31
+
 CAUSE_REFUSED = 1
 CAUSE_CONFIG = 2
 
@@ -64,6 +67,7 @@ class Operation:
     start: int = None
     op: int = 0
     load_mode: int = 0
+    code_source: int = 0
     clear: bool = False
     length: int = 0
     operand: int = 0
@@ -202,9 +206,10 @@ def plan(operation, start):
 
 
 class AluCluster(ClusterPort):
-    def __init__(self, ownership, banks):
+    def __init__(self, ownership, banks, codegen=None):
         self.ownership = ownership
         self.banks = banks
+        self.codegen = codegen
         self.operations = []
         self.accumulators = calu.Accumulators()
         self.overflow_events = []
@@ -263,12 +268,12 @@ class AluCluster(ClusterPort):
         config = operation.config
         operation.op = entry.func
         operation.load_mode = entry.mods & 3
-        code_source = (entry.mods >> 2) & 3
+        operation.code_source = (entry.mods >> 2) & 3
         operation.clear = bool(entry.mods & 0x10)
         operation.length = entry.rs1_value
         operation.operand = entry.rs2_value
-        if code_source != 0:
-            raise UnsupportedError(f"code source {code_source} at {entry.pc:#x} needs the code generator model")
+        if operation.code_source != CSRC_INSTR and self.codegen is None:
+            raise UnsupportedError(f"code source at {entry.pc:#x} needs the code generator model")
 
         op, mode = operation.op, operation.load_mode
         names = ["A"]
@@ -299,7 +304,7 @@ class AluCluster(ClusterPort):
     def start_rule(operation, earlier, start):
         """Earliest start cycle from start on that meets rules 2 to 4."""
         trial = Operation(operation.entry, operation.index, operation.config)
-        for name in ("op", "load_mode", "clear", "length", "operand", "streams"):
+        for name in ("op", "load_mode", "code_source", "clear", "length", "operand", "streams"):
             setattr(trial, name, getattr(operation, name))
         plan(trial, 0)
         first_store = trial.first_store()
@@ -451,9 +456,7 @@ class AluCluster(ClusterPort):
             return cut is None or operation.start + READ_OFFSET + step * operation.interval + DATA_DELAY <= cut
 
         streams = operation.streams
-        config = operation.config
-        code_word = config[CFG_CODE]
-        codes = [(code_word >> (3 * index)) & 7 for index in range(calu.ACCUMULATORS)]
+        codes = self.element_codes(operation)
         results = {}
 
         def load(name, n):
@@ -468,7 +471,7 @@ class AluCluster(ClusterPort):
                     continue
                 for n in access.elements:
                     b_word = load("B", n) if "B" in streams else 0
-                    results[n] = calu.element(operation.op, operation.operand, codes[0], load("A", n), b_word)
+                    results[n] = calu.element(operation.op, operation.operand, codes(n)[0], load("A", n), b_word)
 
         for access in operation.stores:
             if not self.stored(operation, access):
@@ -483,6 +486,69 @@ class AluCluster(ClusterPort):
         # retire cycle is not after F+1.
         if cut is None or operation.retire <= cut + 1:
             self.retires.append((operation.retire, operation.entry.pc))
+
+    def element_codes(self, operation):
+        """Function of the element number giving the eight accumulator codes.
+
+        Context chips are taken in every presented step's cycle, in order,
+        because the contexts advance for every step that is presented.
+        """
+        code_word = operation.config[CFG_CODE]
+        instruction = [(code_word >> (3 * index)) & 7 for index in range(calu.ACCUMULATORS)]
+        if operation.code_source == CSRC_INSTR:
+            return lambda n: instruction
+        base = operation.config[CFG_CTXBASE] & 7
+        conjugate = bool(operation.operand & CONJUGATE)
+        chips = []
+        for step, cycle, count in self.presented_steps(operation):
+            chips.append(self.codegen.consume(cycle, count))
+
+        def codes(n):
+            step, lane = divmod(n, operation.per_step)
+            step_chips = chips[step]
+            result = []
+            for index in range(calu.ACCUMULATORS):
+                if operation.code_source == CSRC_CTX:
+                    result.append(step_chips[index][lane])
+                    continue
+                chip = step_chips[(base + index) % 8][lane]
+                if operation.code_source == CSRC_CTXB:
+                    result.append(chip)
+                    continue
+                rotation = chip & calu.CODE_ROTATION
+                if conjugate:
+                    rotation = -rotation & calu.CODE_ROTATION
+                own = instruction[index]
+                zero = (own | chip) & calu.CODE_ZERO
+                result.append(zero | ((own + rotation) & calu.CODE_ROTATION))
+            return result
+
+        return codes
+
+    @staticmethod
+    def presented_steps(operation):
+        """(step, cycle, element count) of every step that reaches the ports."""
+        steps = []
+        if operation.config_error:
+            return steps
+        for step in range(operation.steps):
+            cycle = operation.start + READ_OFFSET + step * operation.interval
+            if operation.cut is not None and cycle > operation.cut:
+                break
+            count = min(operation.per_step, operation.length - step * operation.per_step)
+            steps.append((step, cycle, count))
+        return steps
+
+    def context_steps(self, before):
+        """(cycle, count) of the presented context steps before a cycle not yet taken by the data path."""
+        steps = []
+        for operation in self.operations[self.finished_upto:]:
+            if operation.is_config or operation.finished or operation.dropped_at is not None:
+                continue
+            if operation.code_source == CSRC_INSTR:
+                continue
+            steps += [(cycle, count) for _, cycle, count in self.presented_steps(operation) if cycle < before]
+        return steps
 
     def correlate(self, operation, codes, load, used):
         accumulators = self.accumulators
@@ -505,19 +571,22 @@ class AluCluster(ClusterPort):
             update_cycle = operation.start + UPDATE_OFFSET + step * operation.interval
             if mode == calu.LOAD_BCAST:
                 line = line[1:] + [load("A", n)]
+                element_codes = codes(n)
                 for index in range(calu.ACCUMULATORS):
                     if n < 7 + 8 * index:
                         continue
+                    code = element_codes[index]
                     for lane in range(calu.LANES):
-                        accumulators.add(lane, index, calu.rotate(calu.unpack(line[lane]), codes[index]))
+                        accumulators.add(lane, index, calu.rotate(calu.unpack(line[lane]), code))
             else:
                 lanes = [(n % 4, load("A", n))]
                 if mode == calu.LOAD_TWO:
                     lanes.append((4 + n % 4, load("B", n)))
+                element_codes = codes(n)
                 for lane, word in lanes:
                     sample = calu.unpack(word)
                     for index in range(calu.ACCUMULATORS):
-                        accumulators.add(lane, index, calu.rotate(sample, codes[index]))
+                        accumulators.add(lane, index, calu.rotate(sample, element_codes[index]))
             if accumulators.overflow != before:
                 self.overflow_events.append((update_cycle, accumulators.overflow & ~before))
 
