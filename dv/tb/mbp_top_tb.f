@@ -14,6 +14,7 @@ dv/bind/mbp_vseq_retire.sv
 dv/bind/mbp_vlsu_chk.sv
 dv/bind/mbp_calu_chk.sv
 dv/bind/mbp_alu_bind.sv
+dv/bind/mbp_alu_steps.sv
 dv/bind/mbp_vseq_formal_sva.sv
 dv/bind/mbp_vseq_formal_bind.sv
 dv/bind/mbp_xbar_chk.sv
