@@ -27,7 +27,7 @@ def floating_point(parameters, samples):
     spread = parameters["spread"]
     symbols = parameters["symbols"]
     chips = spread * symbols
-    scrambling = uc.Scrambling(max(parameters["cells"]), chips)
+    scrambling = uc.Scrambling()
     fingers = parameters["fingers"]
     despread = np.zeros((len(fingers), 3, symbols), dtype=complex)
     for index, (cell, _, delay) in enumerate(fingers):

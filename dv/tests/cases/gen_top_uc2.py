@@ -285,7 +285,7 @@ def main():
     args = parser.parse_args()
 
     delays, gains, data, generator = scenario(args.seed)
-    scrambling = uc.Scrambling(max(CELL_CODES), 4096)
+    scrambling = uc.Scrambling()
     samples = received(delays, gains, data, generator, scrambling)
     plans = finger_plan(delays)
     combine_shift = combine_shift_for(samples, plans, scrambling)

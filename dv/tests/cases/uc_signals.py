@@ -35,9 +35,9 @@ def sequence_y(length):
 class Scrambling:
     """Complex scrambling chips (1 - 2 zI) + i (1 - 2 zQ) of code numbers n from chip 0."""
 
-    def __init__(self, longest_code, chips):
-        self.x = sequence_x(Q_SHIFT + longest_code + chips + 1)
-        self.y = sequence_y(Q_SHIFT + chips + 1)
+    def __init__(self):
+        self.x = sequence_x(PERIOD)
+        self.y = sequence_y(PERIOD)
 
     def chips(self, code, first, count):
         span = np.arange(first, first + count) % PERIOD
