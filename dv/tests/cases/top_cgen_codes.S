@@ -126,6 +126,22 @@ main:
 
 # States after the last step
         WAIT_RETIRED OPS
+
+# Read-back in the three cycles after a write while idle
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, OVSF_WORD(9, 6, 300)
+        sw      t1, 0x20(t0)
+        lw      t2, 0x20(t0)
+        lw      t3, 0x20(t0)
+        lw      t4, 0x20(t0)
+        li      t1, 0x155
+        sw      t1, 0x08(t0)
+        lw      t2, 0x08(t0)
+        lw      t3, 0x08(t0)
+        lw      t4, 0x08(t0)
+        li      t1, 0x3C
+        sw      t1, 0x14(t0)
+        lw      t2, 0x14(t0)
         li      s1, 0
         li      s9, MBP_CGEN_CTX(0)
 1:      lw      t1, 0x08(s9)
