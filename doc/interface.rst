@@ -1851,7 +1851,7 @@ bit of P plus one, and the feedback polynomial p(x) = 1 + sum of P[j-1] x^j
 for j = 1 to d. Its low part q is the d-bit vector with q[0] = 1 and
 q[j] = P[j-1] for j = 1 to d - 1. Only state bits d-1:0 take part, and every
 advance or jump clears the state bits at and above d. With P = 0 the state
-is held. The form bit of ``CGEN_CFG`` chooses between two LFSR forms, which
+is held by advances and jumps alike. The form bit of ``CGEN_CFG`` chooses between two LFSR forms, which
 advance one state per chip as follows:
 
 * Galois (form bit 0): the state s is a polynomial of degree below d and
@@ -1897,7 +1897,9 @@ eight contexts by the step's element count (by 1 per step in BCAST). Chip k
 of a context for a step is the chip k places after the context's current
 phase, so element i of the step takes chip i, and every lane in BCAST takes
 chip 0. Contexts do not advance for INSTR operations, for configuration
-writes or while the ALU cluster is idle.
+writes or while the ALU cluster is idle. A step that a fault keeps from being
+presented does not advance them, and a TWO mode step advances them once,
+because A and B of one element share a chip.
 
 A write to a context register made in cycle m (the store's memory stage)
 takes effect for the chips of steps presented from cycle m+3 on. Steps
@@ -1906,7 +1908,8 @@ state that the context would have in cycle m+3 by N chips, so a jump in the
 middle of a vector lands on a known element. A read in cycle m of
 ``CGEN_STATE_A``, ``CGEN_STATE_B`` or the OVSF chip counter returns the
 value that a step presented in cycle m would start from. Writes to other
-registers read back from m+1. ``CGEN_JUMP_N`` reads as zero. The registers
+registers, and to the code number and spreading factor fields of
+``CGEN_OVSF``, read back from m+1. ``CGEN_JUMP_N`` reads as zero. The registers
 are reset by the core reset.
 
 Front end
@@ -2083,3 +2086,108 @@ address or resource.
      - The write takes effect for steps presented from 3 cycles after the store's memory stage
    * - DMA SAVE followed by LOAD on the same rows
      - The LOAD's data transfers start after the SAVE has completed
+
+Use cases
+=========
+
+The two use cases below set figures that the block is measured against.
+Their reference programs are the top-level tests ``top_uc2_rake`` and
+``top_uc3_search``.
+
+Multipath despreading and combining
+-----------------------------------
+
+A rake receiver despreads F fingers on the ALU cluster and combines them on
+the MAC cluster by maximal ratio. The reference program has F = 24 fingers,
+six cells with four paths each, and three codes per finger, a pilot and two
+data codes of spreading factor 32.
+
+Each finger is one CORR in ONE mode with COMP codes, instruction codes of
+zero and operand bit 31 set, so every chip m multiplies its sample by
+i^-r(m). The dump period is the spreading factor, and a dump of accumulator
+j gives the despread symbol d = rnd(2^-a x sum) of code j, where a is the
+``POST`` shift. Contexts 0 to 2 and 4 to 6 form two sets, selected by
+``CTXBASE``. While one finger runs on one set, the controller moves the
+other set to the next finger's cell and chip 0 with jumps. A jump commutes
+with the advance of the running steps, so its cycle does not matter as long
+as it takes effect after the last step of the set's previous finger and
+before the first step of its next one.
+
+The channel estimate of finger f is h = rnd(2^-e x sum of its S pilot
+symbols), made by a CMAC against the constant (1, 0). The combined symbol
+of a data code is y = rnd(2^-c x sum over f of floor(2^-p x d x conj(h)))
+per part, made by a CMAC with CONJ and a dump period of F, where p is the
+product shift and c the dump shift.
+
+The ALU cluster is busy in a cycle in which it presents a read step. The
+despreading phase runs from the first read step of the first finger to the
+last read step of the last finger. The cluster must be busy in at least 90 %
+of the cycles of that phase while the controller issues the next finger's
+jumps and configuration writes.
+
+Error bound of the combined symbols
+-----------------------------------
+
+A floating-point model computes d~, h~ and y~ by the same formulas without
+rounding or truncation. Every part of a combined symbol that does not
+saturate then obeys
+
+   abs(y - y~) <= 1/2 + 2^-c x (F x (1 - 2^-p) + 2^-p x sum over f of B)
+
+with B = E_d x (abs(h~.I) + abs(h~.Q)) + E_h x (abs(d~.I) + abs(d~.Q)) +
+2 x E_d x E_h for the despread data symbol d~ and the estimate h~ of each
+finger. The bound follows from the rounding steps of the fixed-point path:
+
+* a despread sum is exact before its dump rounds it, so a part of d differs
+  from d~ by at most E_d = 1/2;
+* an estimate is the mean of S rounded pilots, rounded once more, so
+  E_h = 1/2 + S x E_d x 2^-e, which is 1 for S = 16 and e = 4;
+* a part of d x conj(h) is a sum of two products, and the product of x + u
+  and y + v differs from xy by at most abs(u y) + abs(x v) + abs(u v), which
+  gives B;
+* every product is an integer, so the product shift, which rounds toward
+  minus infinity, loses less than 1 - 2^-p per finger;
+* the final dump rounds once more, by at most 1/2.
+
+The despread symbols and estimates are checked against E_d and E_h as well.
+
+Multipath search
+----------------
+
+A matched filter of N chips is evaluated at 1,024 lags in BCAST mode, and
+SEARCH on the MAC cluster finds the strongest lag. One CORR of L = N + 63
+elements with P = N, conjugated COMP codes and context j placed at chip
+-7 - 8j of the code gives the 64 lags 8j + k (lane k) from its A stream's
+start offset, so sixteen operations cover 1,024 lags. A result part is the
+exact sum rounded once, so it differs from the floating-point matched filter
+by at most 1/2, and its power I^2 + Q^2 by at most abs(I) + abs(Q) + 1/2.
+SEARCH takes the earliest lag on a tie, as numpy.argmax does on the same
+values. A detected lag can differ from the floating-point peak only when the
+two powers lie within the sum of their bounds.
+
+Bank reads are counted with ``XBAR_RD_COUNT``. The table below gives the
+reads per output of the broadcast program and of two bank-parallel programs
+that it is compared with.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 52 24
+
+   * - Program
+     - Operations
+     - Reads per output
+   * - Broadcast
+     - One BCAST CORR of N + 63 elements for 64 lags
+     - (N + 63) / 64
+   * - Plain bank-parallel
+     - One ONE mode CORR of N elements for each lag
+     - N
+   * - Staggered contexts
+     - One ONE mode CORR of N + 7 elements for eight lags, context j at chip -j
+     - (N + 7) / 8
+
+The broadcast program must read at most 1/8 of the plain bank-parallel
+figure, which holds for N of 9 and more. Against the staggered program the
+ratio is (N + 63) / (8 (N + 7)). Note that the staggered program correlates
+each lag over N + 7 chips of the code, so it serves only as a reference for
+the read count.
