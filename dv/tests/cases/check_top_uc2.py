@@ -18,7 +18,6 @@ import uc_signals as uc  # noqa: E402
 
 BUSY_TARGET = 0.90
 DESPREAD_ERROR = 0.5
-ESTIMATE_ERROR = 1.0
 FULL_SCALE = 32767
 
 
@@ -45,6 +44,11 @@ def floating_point(parameters, samples):
     return despread, estimate, combined
 
 
+def estimate_error(parameters):
+    """A mean of S rounded pilots, rounded once more."""
+    return 0.5 + parameters["symbols"] * DESPREAD_ERROR / (1 << parameters["estimate_shift"])
+
+
 def combined_bound(parameters, despread, estimate):
     """Largest error per part of each combined symbol, from the rounding steps of the fixed-point path."""
     product_shift = parameters["product_shift"]
@@ -53,8 +57,9 @@ def combined_bound(parameters, despread, estimate):
     data = despread[:, 1:]
     spread_h = np.abs(estimate.real) + np.abs(estimate.imag)
     spread_d = np.abs(data.real) + np.abs(data.imag)
-    products = (DESPREAD_ERROR * spread_h[:, None, None] + ESTIMATE_ERROR * spread_d
-                + 2 * DESPREAD_ERROR * ESTIMATE_ERROR).sum(axis=0)
+    error_h = estimate_error(parameters)
+    products = (DESPREAD_ERROR * spread_h[:, None, None] + error_h * spread_d
+                + 2 * DESPREAD_ERROR * error_h).sum(axis=0)
     floors = fingers * (1 - 2.0 ** -product_shift)
     return 0.5 + (floors + products / (1 << product_shift)) / (1 << combine_shift)
 
@@ -124,12 +129,12 @@ def main():
     error_y = part_error(fixed_y, combined)
     bound = combined_bound(parameters, despread, estimate)
     print(f"despread symbols: largest error {error_d:.3f} LSB, bound {DESPREAD_ERROR}")
-    print(f"channel estimates: largest error {error_h:.3f} LSB, bound {ESTIMATE_ERROR}")
+    print(f"channel estimates: largest error {error_h:.3f} LSB, bound {estimate_error(parameters)}")
     print(f"combined symbols: largest error {error_y.max():.3f} LSB, bound {bound.min():.2f} to {bound.max():.2f} LSB,"
           f" largest part {np.abs(np.concatenate([combined.real, combined.imag])).max():.0f}")
     if error_d > DESPREAD_ERROR:
         failures.append("despread symbols outside their bound")
-    if error_h > ESTIMATE_ERROR:
+    if error_h > estimate_error(parameters):
         failures.append("channel estimates outside their bound")
     if (error_y > bound).any():
         worst = np.unravel_index(np.argmax(error_y - bound), bound.shape)
