@@ -157,6 +157,8 @@ class Context:
     def chip(self, state_a, state_b, counter):
         registers = self.registers
         config = registers[CFG]
+        state_a &= (1 << degree(registers[POLY_A])) - 1
+        state_b &= (1 << degree(registers[POLY_B])) - 1
         if config & CFG_GOLD:
             chip_i = parity(state_a & registers[MASK_AI]) ^ parity(state_b & registers[MASK_BI])
             chip_q = parity(state_a & registers[MASK_AQ]) ^ parity(state_b & registers[MASK_BQ])

@@ -137,6 +137,13 @@ class GoldCodes(unittest.TestCase):
                     self.assertEqual(code, 0 if chip == 1 else 2, (log2_sf, code_number, index))
 
 
+    def test_masks_see_state_bits_below_the_degree(self):
+        generator = cgen.CodeGenerator()
+        setup(generator, 1, {cgen.POLY_A: 0x10, cgen.STATE_A: 0x1F0, cgen.POLY_B: 0, cgen.STATE_B: 0x7,
+                             cgen.MASK_AI: 0x1F0, cgen.MASK_BI: 0x7, cgen.MASK_AQ: 0x10, cgen.CFG: cgen.CFG_GOLD})
+        self.assertEqual(generator.consume(20, 1)[1], [cgen.ROTATION[(1, 1)]])
+
+
 class Jumps(unittest.TestCase):
     def check_jump(self, poly, fibonacci, state, steps):
         full = full_polynomial(poly)
