@@ -6,7 +6,7 @@
 
         .equ    LOAD_LIST,      0x00001000
         .equ    SAVE_LIST,      0x00001100
-        .equ    OPS,            13
+        .equ    OPS,            15
 
         .text
         .globl  main
@@ -123,6 +123,22 @@ main:
         VCFG    CFG_POST, POST(4, 0)
         li      a0, 32
         VALU    OP_CORR, LM_ONE + CS_CTX + CLR
+
+# State bits above the degree, SF fields of 0 and 12, and a jump with P = 0
+        CONTEXT 5, 0x10, 0, 0x1F0, 0x7, 0x1F0, 0x7, 0x10, 0x5, OVSF_WORD(0x1FF, 12, 7), CG_GOLD + CG_OVSF
+        CONTEXT 6, 0x12, 0x108, 0x11, 0x1AB, 0x10, 0x100, 0x3, 0x81, OVSF_WORD(3, 0, 0), CG_GOLD + CG_OVSF + CG_FIB_B
+        CGSET   5, 0x24, 0x3
+        CGSET   5, 0x28, 0x1234
+        CGSET   5, 0x2C, 21
+        VCFG    CFG_CTXBASE, 5
+        VCFG    CFG_A0, DESC0(3500, 0, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(2048, 3, LINEAR, 1)
+        li      a0, 40
+        li      a1, 0
+        VALU    OP_DESCR, LM_ONE + CS_CTXB
+        VCFG    CFG_CTXBASE, 6
+        VCFG    CFG_S0, DESC0(2100, 3, LINEAR, 1)
+        VALU    OP_DESCR, LM_ONE + CS_CTXB
 
 # States after the last step
         WAIT_RETIRED OPS
