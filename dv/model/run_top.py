@@ -100,6 +100,16 @@ def build_memory(setup, image_path):
 # ============================================================================
 
 
+class AbsentPage(iss.RegisterDevice):
+    """A page removed by a build option: every offset reads zero and takes writes."""
+
+    def read(self, address, cycle):
+        return True, 0
+
+    def write(self, address, value, cycle):
+        return True
+
+
 class MeasuredCommits:
     """Commit lines of the RTL, used only for the DMA registers that a load reads while the DMA is busy.
 
@@ -157,8 +167,9 @@ class SignalledMailbox(Mailbox):
 
 
 class TopModel:
-    def __init__(self, words, data, memory, max_cycles, measured=None, core_reset=None):
+    def __init__(self, words, data, memory, max_cycles, measured=None, core_reset=None, build=None):
         self.words = words
+        self.build = build or iss.BuildOptions()
         self.max_cycles = max_cycles
         self.measured = measured
         self.core_reset = core_reset or {}
@@ -192,7 +203,7 @@ class TopModel:
         self.registers.attach(3, self.dma)
         self.registers.attach(4, VseqRegisters(self.alu))
         self.registers.attach(5, VmacRegisters(self.mac))
-        self.registers.attach(6, CgenRegisters(self.codegen, self.alu))
+        self.attach_codegen()
         self.registers.attach(8, self.mailbox)
         self.controller = self.new_controller(data)
         self.runs = []
@@ -205,9 +216,13 @@ class TopModel:
         self.alu.resolve(cycle)
         self.mac.resolve(cycle)
 
+    def attach_codegen(self):
+        """The CGEN page, or a page of zeros in a build without the code generator."""
+        self.registers.attach(6, CgenRegisters(self.codegen, self.alu) if self.build.has_cgen else AbsentPage())
+
     def new_controller(self, data):
         clusters = {iss.ALU: self.alu, iss.MAC: self.mac}
-        return Controller(self.words, data, Scenario(max_cycles=self.max_cycles), device=self.registers, clusters=clusters)
+        return Controller(self.words, data, Scenario(max_cycles=self.max_cycles, build=self.build), device=self.registers, clusters=clusters)
 
     def raise_event(self, bit, cycle):
         self.registers.values[EVT_IRQ_STATUS] |= 1 << bit
@@ -257,7 +272,7 @@ class TopModel:
         self.join_clusters()
         self.registers.attach(4, VseqRegisters(self.alu))
         self.registers.attach(5, VmacRegisters(self.mac))
-        self.registers.attach(6, CgenRegisters(self.codegen, self.alu))
+        self.attach_codegen()
         if self.measured:
             self.measured.segment += 1
         self.controller = self.new_controller(bytes(hart.dtcm))
@@ -336,7 +351,10 @@ def main():
     if args.sysmem_in:
         memory.write_image(args.sysmem_in)
 
-    model = TopModel(words, data, memory, max_cycles, measured, setup.get("core_reset"))
+    options = setup.get("build", {})
+    build = iss.BuildOptions(has_cgen=bool(options.get("has_cgen", True)),
+                             has_butterfly=bool(options.get("has_butterfly", True)))
+    model = TopModel(words, data, memory, max_cycles, measured, setup.get("core_reset"), build)
     status = 0
     try:
         model.run()
