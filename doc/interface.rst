@@ -1332,7 +1332,8 @@ allows 1. The rate is the largest of 4, 2, 1, 1/2, 1/4, 1/8 and 1/16
 elements per cycle that all of these hold for:
 
 * every stream of the operation allows it (A, B and S of element
-  operations, A and B of CORR);
+  operations, and only the read streams of CORR, CMAC, MAG2 and SEARCH,
+  whose S stream is paced by the dump rule below);
 * for CORR with a dump period P > 0 in ONE or TWO mode, the elements per
   step divide P, and rate x R / P <= c, where R is 8 in ONE mode and 16 in
   TWO mode and c is the rate the S stream allows;
@@ -1581,6 +1582,11 @@ bit of ``VMAC_RES_STATUS`` and raises MAC_FIFO. ``VMAC_RES_MAX`` and
 m-1. Reads of an empty FIFO return 0 and pop nothing. A core reset empties
 the FIFO and clears the overflow bit.
 
+A pop frees its entry for a push in the same cycle, so a push into a full
+FIFO that is popped in that cycle is taken. MAC_FIFO is raised in the cycle
+of the dropped push. A drop in the cycle of a write that clears the
+overflow bit leaves the bit set.
+
 Faults
 ------
 
@@ -1590,8 +1596,10 @@ operation's start cycle, which is then F. A fault works as follows:
 
 * steps presented up to F complete, and nothing is presented from F+1;
 * read data that reached the port by F still makes its accumulator
-  updates, up to F+2, and sets the overflow flags, but its results are not
-  stored;
+  updates, up to F+2 in the ALU cluster and F+3 in the MAC cluster, and
+  sets the overflow flags, but its results are not stored. In the MAC
+  cluster a dump period that such data completes still clears the
+  accumulators;
 * operations whose retire cycle is at or before F+1 retire, even one that
   made the refused step. Apart from an operation whose configuration error
   is the fault, no operation or configuration write starts in F;
