@@ -204,7 +204,7 @@ def program(scrambling, shift):
     for signal in range(len(SIGNAL_BANKS)):
         for block in range(blocks):
             lines += [
-                f"        MCFG    CFG_A0, DESC0({LAGS * signal + BLOCK * block}, {OUTPUT_BANK}, LINEAR, 1)",
+                f"        VMCFG   CFG_A0, DESC0({LAGS * signal + BLOCK * block}, {OUTPUT_BANK}, LINEAR, 1)",
                 "        VMAC    MOP_SEARCH, 0",
             ]
             searches += 1
@@ -215,7 +215,7 @@ def program(scrambling, shift):
     lines += [f"        li      a0, {LAGS}"]
     for signal in range(len(SIGNAL_BANKS)):
         lines += [
-            f"        MCFG    CFG_A0, DESC0({LAGS * signal}, {OUTPUT_BANK}, LINEAR, 1)",
+            f"        VMCFG   CFG_A0, DESC0({LAGS * signal}, {OUTPUT_BANK}, LINEAR, 1)",
             "        VMAC    MOP_SEARCH, 0",
         ]
         searches += 1

@@ -696,26 +696,26 @@ main:
 
 # Channel estimates: the pilot mean of each finger, 17 elements with the zero gap
         OWN     MBP_OWN_TRANSFER, 1, MBP_OWNER_ALU, MBP_OWNER_MAC
-        MCFG    CFG_A0, DESC0(0, 1, LINEAR, 8)
-        MCFG    CFG_B0, DESC0(0, 2, LINEAR, 1)
-        MCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
-        MCFG    CFG_POST, POST(17, 4)
+        VMCFG   CFG_A0, DESC0(0, 1, LINEAR, 8)
+        VMCFG   CFG_B0, DESC0(0, 2, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(0, 3, LINEAR, 1)
+        VMCFG   CFG_POST, POST(17, 4)
         li      a0, 408
         li      a1, 0
         VMAC    MOP_CMAC, MAC_CLR
 
 # Maximal ratio combining of both data codes, finger by finger in each symbol
-        MCFG    CFG_A1, DESC1_CIRC(0, 3256)
-        MCFG    CFG_B0, DESC0(0, 3, CIRC, 1)
-        MCFG    CFG_B1, DESC1_CIRC(0, 24)
-        MCFG    CFG_POST, POST(24, 6)
+        VMCFG   CFG_A1, DESC1_CIRC(0, 3256)
+        VMCFG   CFG_B0, DESC0(0, 3, CIRC, 1)
+        VMCFG   CFG_B1, DESC1_CIRC(0, 24)
+        VMCFG   CFG_POST, POST(24, 6)
         li      a0, 384
         li      a1, 4
-        MCFG    CFG_A0, DESC0(1, 1, CIRC, 136)
-        MCFG    CFG_S0, DESC0(0, 4, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(1, 1, CIRC, 136)
+        VMCFG   CFG_S0, DESC0(0, 4, LINEAR, 1)
         VMAC    MOP_CMAC, MAC_CONJ + MAC_CLR
-        MCFG    CFG_A0, DESC0(2, 1, CIRC, 136)
-        MCFG    CFG_S0, DESC0(16, 4, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(2, 1, CIRC, 136)
+        VMCFG   CFG_S0, DESC0(16, 4, LINEAR, 1)
         VMAC    MOP_CMAC, MAC_CONJ + MAC_CLR
         WAIT_MAC_RETIRED 3
 

@@ -2411,21 +2411,21 @@ main:
         OWN     MBP_OWN_TRANSFER, 1, MBP_OWNER_ALU, MBP_OWNER_MAC
         li      a1, 0
         li      a0, 128
-        MCFG    CFG_A0, DESC0(0, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(0, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
-        MCFG    CFG_A0, DESC0(128, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(128, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
-        MCFG    CFG_A0, DESC0(256, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(256, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
-        MCFG    CFG_A0, DESC0(384, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(384, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
-        MCFG    CFG_A0, DESC0(512, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(512, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
-        MCFG    CFG_A0, DESC0(640, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(640, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
-        MCFG    CFG_A0, DESC0(768, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(768, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
-        MCFG    CFG_A0, DESC0(896, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(896, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
         WAIT_MAC_RETIRED 8
 peak_loads_0:
@@ -2447,21 +2447,21 @@ peak_loads_0:
         lw      t3, 0(t2)
         lw      t1, 0(t0)
         lw      t3, 0(t2)
-        MCFG    CFG_A0, DESC0(1024, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(1024, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
-        MCFG    CFG_A0, DESC0(1152, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(1152, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
-        MCFG    CFG_A0, DESC0(1280, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(1280, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
-        MCFG    CFG_A0, DESC0(1408, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(1408, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
-        MCFG    CFG_A0, DESC0(1536, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(1536, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
-        MCFG    CFG_A0, DESC0(1664, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(1664, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
-        MCFG    CFG_A0, DESC0(1792, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(1792, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
-        MCFG    CFG_A0, DESC0(1920, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(1920, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
         WAIT_MAC_RETIRED 16
 peak_loads_1:
@@ -2484,9 +2484,9 @@ peak_loads_1:
         lw      t1, 0(t0)
         lw      t3, 0(t2)
         li      a0, 1024
-        MCFG    CFG_A0, DESC0(0, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(0, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
-        MCFG    CFG_A0, DESC0(1024, 1, LINEAR, 1)
+        VMCFG   CFG_A0, DESC0(1024, 1, LINEAR, 1)
         VMAC    MOP_SEARCH, 0
         WAIT_MAC_RETIRED 18
 peak_loads_whole:
