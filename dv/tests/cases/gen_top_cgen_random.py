@@ -61,9 +61,8 @@ def program(seed):
     generator = random.Random(seed)
     lines = [
         "# " + "=" * 76,
-        f"# top_cgen_random_{seed}.S  Random context codes, writes and jumps",
+        f"# top_cgen_random_{seed}.S  Random context codes, made by gen_top_cgen_random.py",
         "# " + "=" * 76,
-        "# Made by gen_top_cgen_random.py; edit the generator, not this file.",
         "",
         '#include "top_cgen_macros.inc"',
         "",

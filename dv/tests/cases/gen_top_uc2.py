@@ -119,9 +119,8 @@ def finger_plan(delays):
 def program(plans, scrambling, combine_shift):
     lines = [
         "# " + "=" * 76,
-        f"# {NAME}.S  Despreading of 24 fingers and maximal ratio combining",
+        f"# {NAME}.S  Rake despreading and combining, made by gen_top_uc2.py",
         "# " + "=" * 76,
-        "# Made by gen_top_uc2.py; edit the generator, not this file.",
         "",
         '#include "top_cgen_macros.inc"',
         "",

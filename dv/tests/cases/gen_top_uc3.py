@@ -83,9 +83,8 @@ def program(scrambling, shift):
     retired = 0
     lines = [
         "# " + "=" * 76,
-        f"# {NAME}.S  Matched filter over 1,024 lags and peak search",
+        f"# {NAME}.S  Matched filter and peak search, made by gen_top_uc3.py",
         "# " + "=" * 76,
-        "# Made by gen_top_uc3.py; edit the generator, not this file.",
         "",
         '#include "top_cgen_macros.inc"',
         "",

@@ -1,7 +1,6 @@
 # ============================================================================
-# top_cgen_random_1.S  Random context codes, writes and jumps
+# top_cgen_random_1.S  Random context codes, made by gen_top_cgen_random.py
 # ============================================================================
-# Made by gen_top_cgen_random.py; edit the generator, not this file.
 
 #include "top_cgen_macros.inc"
 

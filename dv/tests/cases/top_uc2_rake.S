@@ -1,7 +1,6 @@
 # ============================================================================
-# top_uc2_rake.S  Despreading of 24 fingers and maximal ratio combining
+# top_uc2_rake.S  Rake despreading and combining, made by gen_top_uc2.py
 # ============================================================================
-# Made by gen_top_uc2.py; edit the generator, not this file.
 
 #include "top_cgen_macros.inc"
 

@@ -1,7 +1,6 @@
 # ============================================================================
-# top_uc3_search.S  Matched filter over 1,024 lags and peak search
+# top_uc3_search.S  Matched filter and peak search, made by gen_top_uc3.py
 # ============================================================================
-# Made by gen_top_uc3.py; edit the generator, not this file.
 
 #include "top_cgen_macros.inc"
 
