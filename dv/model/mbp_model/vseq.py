@@ -456,6 +456,10 @@ class AluCluster(ClusterPort):
             last = max([access.cycle for access in operation.reads + operation.stores] + [operation.start])
             if not final and operation.cut is None and (last > bound or operation.retire > bound + 3):
                 return
+            # A cut known ahead of time (a later configuration error) leaves
+            # context steps that a CGEN write made before the cut still changes.
+            if not final and operation.code_source != CSRC_INSTR and min(last, operation.cut or last) > bound:
+                return
             if not operation.config_error:
                 for peer in self.peers:
                     peer.resolve(min(last, operation.start + READ_OFFSET) + 1)

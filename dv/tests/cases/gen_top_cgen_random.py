@@ -115,7 +115,7 @@ def program(seed):
         ]
         if mode == "TWO":
             lines.append(f"        VCFG    CFG_B0, DESC0({generator.randrange(4096)}, 1, LINEAR, {stride_a})")
-        if results:
+        if op == "DESCR" or period:
             lines.append(f"        VCFG    CFG_S0, DESC0({start}, {bank}, LINEAR, 1)")
         lines += [
             f"        li      a0, {length}",

@@ -428,6 +428,7 @@ main:
         VCFG    CFG_POST, POST(128, 1)
         VCFG    CFG_CTXBASE, 2
         VCFG    CFG_CODE, 0x2aa330
+        VCFG    CFG_S0, DESC0(696, 3, LINEAR, 1)
         li      a0, 35
         li      a1, 0x0
         VALU    OP_CORR, LM_BCAST + CS_CTX + CLR

@@ -390,6 +390,7 @@ main:
         VCFG    CFG_POST, POST(128, 4)
         VCFG    CFG_CTXBASE, 0
         VCFG    CFG_CODE, 0x26af80
+        VCFG    CFG_S0, DESC0(130, 2, LINEAR, 1)
         li      a0, 133
         li      a1, 0x0
         VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
@@ -740,6 +741,7 @@ main:
         VCFG    CFG_POST, POST(72, 3)
         VCFG    CFG_CTXBASE, 2
         VCFG    CFG_CODE, 0x8f0b53
+        VCFG    CFG_S0, DESC0(32, 2, LINEAR, 1)
         li      a0, 27
         li      a1, 0x0
         VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
@@ -755,6 +757,7 @@ main:
         VCFG    CFG_POST, POST(72, 1)
         VCFG    CFG_CTXBASE, 1
         VCFG    CFG_CODE, 0x3f27bc
+        VCFG    CFG_S0, DESC0(32, 2, LINEAR, 1)
         li      a0, 73
         li      a1, 0x0
         VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
@@ -942,6 +945,7 @@ main:
         VCFG    CFG_POST, POST(72, 0)
         VCFG    CFG_CTXBASE, 4
         VCFG    CFG_CODE, 0x82efb5
+        VCFG    CFG_S0, DESC0(107, 3, LINEAR, 1)
         li      a0, 71
         li      a1, 0x80000000
         VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
