@@ -58,6 +58,21 @@ package mbp_cgen_pkg;
     shift_t           shift;
   } cwrite_t;
 
+  // A jump needs the top bits of the rows G(0) to G(d+2), and they follow
+  // from J and the power series 1 / (1 + c1 x + c2 x^2 + ...), where ck is
+  // bit 25-k of the aligned q. The series depends on the polynomial only.
+  localparam int unsigned SERIES_W = LFSR_W + CHIPS_PER_STEP - 1;
+  typedef logic [SERIES_W-1:0] series_t;
+
+  // Settings of one LFSR that a jump uses, as written before the jump
+  typedef struct packed {
+    lfsr_t   poly;
+    lfsr_t   low;
+    shift_t  shift;
+    logic    fib;
+    series_t series;
+  } jump_src_t;
+
   // Settings of a context that shape its chips
   typedef struct packed {
     lfsr_t               poly_a;
@@ -93,21 +108,20 @@ package mbp_cgen_pkg;
     return ((poly << 1) | lfsr_t'(1)) & low;
   endfunction
 
-  // States 0 to CHIPS_PER_STEP chips ahead. The carries (Galois) and new bits
-  // (Fibonacci) of all steps are formed from the top bits of the first
-  // state, so the last state is a few gates deeper than the first.
+  // The carries (Galois) and new bits (Fibonacci) of the next four steps,
+  // formed from the top bits of the current state in parallel
   localparam int unsigned AHEAD = CHIPS_PER_STEP + 1;
   typedef lfsr_t [AHEAD-1:0] ahead_t;
+  typedef logic [CHIPS_PER_STEP-1:0] carries_t;
 
-  function automatic ahead_t lfsr_ahead(input lfsr_t state, input lfsr_t poly, input lfsr_t low,
-                                        input logic fib);
-    ahead_t                      result;
-    lfsr_t                       top;
-    lfsr_t                       kept;
-    lfsr_t                       q;
-    logic   [CHIPS_PER_STEP-1:0] state_top;
-    logic   [CHIPS_PER_STEP-1:0] q_top;
-    logic   [CHIPS_PER_STEP-1:0] carry;
+  function automatic carries_t lfsr_carries(input lfsr_t state, input lfsr_t poly, input lfsr_t low,
+                                            input logic fib);
+    carries_t carry;
+    carries_t state_top;
+    carries_t q_top;
+    lfsr_t    top;
+    lfsr_t    kept;
+    lfsr_t    q;
     top  = top_bit(low);
     kept = state & low;
     q    = low_part(poly, low);
@@ -115,13 +129,23 @@ package mbp_cgen_pkg;
       state_top[i] = |(kept & (top >> i));
       q_top[i]     = |(q & (top >> i));
     end
-
-    // Galois carry k is bit d-1 of state k, Fibonacci new bit k enters at d-1
     for (int unsigned k = 0; k < CHIPS_PER_STEP; k++) begin
       carry[k] = fib ? ^((kept >> k) & q) : state_top[k];
       for (int unsigned j = 0; j < k; j++) carry[k] ^= q_top[k-1-j] && carry[j];
     end
+    return carry;
+  endfunction
 
+  // States 0 to CHIPS_PER_STEP chips ahead
+  function automatic ahead_t lfsr_ahead(input lfsr_t state, input lfsr_t poly, input lfsr_t low,
+                                        input logic fib, input carries_t carry);
+    ahead_t result;
+    lfsr_t  top;
+    lfsr_t  kept;
+    lfsr_t  q;
+    top       = top_bit(low);
+    kept      = state & low;
+    q         = low_part(poly, low);
     result[0] = state;
     for (int unsigned k = 1; k < AHEAD; k++) begin
       if (fib) begin
@@ -129,8 +153,35 @@ package mbp_cgen_pkg;
         for (int unsigned j = 0; j < k; j++) result[k] |= (top >> (k - 1 - j)) & {LFSR_W{carry[j]}};
       end else begin
         result[k] = (kept << k) & low;
-        for (int unsigned j = 0; j < k; j++)
-        result[k] ^= ((q << (k - 1 - j)) & low) & {LFSR_W{carry[j]}};
+        for (int unsigned j = 0; j < k; j++) begin
+          result[k] ^= ((q << (k - 1 - j)) & low) & {LFSR_W{carry[j]}};
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  // parity(M AND state k chips ahead), with M already inside the degree.
+  // The mask is moved onto the current state and the carries enter through
+  // parities of the settings alone, so a carry drives a few gates only.
+  typedef logic [CHIPS_PER_STEP-1:0] chip_parity_t;
+
+  function automatic chip_parity_t masked_parity(input lfsr_t state, input lfsr_t poly,
+                                                 input lfsr_t low, input logic fib,
+                                                 input carries_t carry, input lfsr_t mask);
+    chip_parity_t result;
+    lfsr_t        top;
+    lfsr_t        q;
+    lfsr_t        moved;
+    logic         weight;
+    top = top_bit(low);
+    q   = low_part(poly, low);
+    for (int unsigned k = 0; k < CHIPS_PER_STEP; k++) begin
+      moved     = fib ? (mask << k) : (mask >> k);
+      result[k] = ^(state & low & moved);
+      for (int unsigned j = 0; j < k; j++) begin
+        weight = fib ? |(mask & (top >> (k - 1 - j))) : ^((q << (k - 1 - j)) & low & mask);
+        result[k] ^= weight && carry[j];
       end
     end
     return result;
@@ -142,6 +193,43 @@ package mbp_cgen_pkg;
     degree = '0;
     for (int j = 0; j < LFSR_W; j++) degree += SHIFT_W'(low[j]);
     return SHIFT_W'(LFSR_W) - degree;
+  endfunction
+
+  // Aligned low part of the feedback polynomial, bit d-1 at the top
+  function automatic lfsr_t aligned_q(input lfsr_t poly, input lfsr_t low, input shift_t shift);
+    return low_part(poly, low) << shift;
+  endfunction
+
+  // Truncated product of two series, each coefficient a balanced parity
+  function automatic series_t series_mul(input series_t a, input series_t b);
+    series_t product;
+    series_t terms;
+    for (int n = 0; n < SERIES_W; n++) begin
+      terms = '0;
+      for (int i = 0; i <= n; i++) terms[i] = a[i] && b[n-i];
+      product[n] = ^terms;
+    end
+    return product;
+  endfunction
+
+  // Inverse of f = 1 + sum of ck x^k by Newton steps g = f g^2, each of
+  // which doubles the exact coefficients, so the serial depth is five
+  // products rather than 28 chained steps
+  function automatic series_t inverse_series(input lfsr_t q_top);
+    series_t f;
+    series_t g;
+    series_t square;
+    f = series_t'(1);
+    for (int k = 1; k <= LFSR_W; k++) begin
+      if (k < SERIES_W) f[k] = q_top[LFSR_W-k];
+    end
+    g = series_t'(1);
+    for (int exact = 1; exact < SERIES_W; exact *= 2) begin
+      square = '0;
+      for (int i = 0; 2 * i < SERIES_W; i++) square[2*i] = g[i];
+      g = series_mul(f, square);
+    end
+    return g;
   endfunction
 
 endpackage
