@@ -2150,16 +2150,16 @@ with B = E_d x (abs(h~.I) + abs(h~.Q)) + E_h x (abs(d~.I) + abs(d~.Q)) +
 2 x E_d x E_h for the despread data symbol d~ and the estimate h~ of each
 finger. The bound follows from the rounding steps of the fixed-point path:
 
-* a despread sum is exact before its dump rounds it, so a part of d differs
-  from d~ by at most E_d = 1/2;
-* an estimate is the mean of S rounded pilots, rounded once more, so
-  E_h = 1/2 + S x E_d x 2^-e, which is 1 for S = 16 and e = 4;
-* a part of d x conj(h) is a sum of two products, and the product of x + u
+* A despread sum is exact before its dump rounds it, so a part of d differs
+  from d~ by at most E_d = 1/2.
+* An estimate is the mean of S rounded pilots, rounded once more, so
+  E_h = 1/2 + S x E_d x 2^-e, which is 1 for S = 16 and e = 4.
+* A part of d x conj(h) is a sum of two products, and the product of x + u
   and y + v differs from xy by at most abs(u y) + abs(x v) + abs(u v), which
-  gives B;
-* every product is an integer, so the product shift, which rounds toward
-  minus infinity, loses less than 1 - 2^-p per finger;
-* the final dump rounds once more, by at most 1/2.
+  gives B.
+* Every product is an integer, so the product shift, which rounds toward
+  minus infinity, loses less than 1 - 2^-p per finger.
+* The final dump rounds once more, by at most 1/2.
 
 The despread symbols and estimates are checked against E_d and E_h as well.
 
