@@ -16,7 +16,6 @@ sys.path.insert(0, os.path.join(HERE, "..", "..", "model"))
 import uc_signals as uc  # noqa: E402
 from mbp_model import cgen  # noqa: E402
 
-NAME = "top_uc2_rake"
 
 # ============================================================================
 # Scenario
@@ -116,10 +115,10 @@ def finger_plan(delays):
 # ============================================================================
 
 
-def program(plans, scrambling, combine_shift):
+def program(name, plans, scrambling, combine_shift):
     lines = [
         "# " + "=" * 76,
-        f"# {NAME}.S  Rake despreading and combining, made by gen_top_uc2.py",
+        f"# {name}.S  Rake despreading and combining, made by gen_top_uc2.py",
         "# " + "=" * 76,
         "",
         '#include "top_cgen_macros.inc"',
@@ -280,6 +279,7 @@ def combine_shift_for(samples, plans, scrambling):
 def main():
     parser = argparse.ArgumentParser(description="Write the despreading and combining program and its setup.")
     parser.add_argument("--seed", type=int, default=7)
+    parser.add_argument("--name", default="top_uc2_rake")
     parser.add_argument("--out", default=HERE)
     args = parser.parse_args()
 
@@ -289,9 +289,9 @@ def main():
     plans = finger_plan(delays)
     combine_shift = combine_shift_for(samples, plans, scrambling)
 
-    with open(os.path.join(args.out, f"{NAME}.S"), "w", encoding="ascii") as handle:
-        handle.write(program(plans, scrambling, combine_shift))
-    with open(os.path.join(args.out, f"{NAME}.mem.json"), "w", encoding="ascii") as handle:
+    with open(os.path.join(args.out, f"{args.name}.S"), "w", encoding="ascii") as handle:
+        handle.write(program(args.name, plans, scrambling, combine_shift))
+    with open(os.path.join(args.out, f"{args.name}.mem.json"), "w", encoding="ascii") as handle:
         json.dump(setup(samples), handle, indent=1)
         handle.write("\n")
     parameters = {
@@ -303,7 +303,7 @@ def main():
         "save_address": SAVE_ADDRESS,
         "data": [[[int(symbol.real), int(symbol.imag)] for symbol in row] for row in data],
     }
-    with open(os.path.join(args.out, f"{NAME}.params.json"), "w", encoding="ascii") as handle:
+    with open(os.path.join(args.out, f"{args.name}.params.json"), "w", encoding="ascii") as handle:
         json.dump(parameters, handle, indent=1)
         handle.write("\n")
     return 0
