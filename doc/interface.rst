@@ -1859,7 +1859,7 @@ bit of P plus one, and the feedback polynomial p(x) = 1 + sum of P[j-1] x^j
 for j = 1 to d. Its low part q is the d-bit vector with q[0] = 1 and
 q[j] = P[j-1] for j = 1 to d - 1. Only state bits d-1:0 take part, and every
 advance or jump clears the state bits at and above d. With P = 0 the state
-is held by advances and jumps alike. The form bit of ``CGEN_CFG`` chooses between two LFSR forms, which
+is held. The form bit of ``CGEN_CFG`` chooses between two LFSR forms, which
 advance one state per chip as follows:
 
 * Galois (form bit 0): the state s is a polynomial of degree below d and
