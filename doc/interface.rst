@@ -1921,8 +1921,8 @@ middle of a vector lands on a known element. A read in cycle m of
 ``CGEN_STATE_A``, ``CGEN_STATE_B`` or the OVSF chip counter returns the
 value that a step presented in cycle m would start from. Writes to other
 registers, and to the code number and spreading factor fields of
-``CGEN_OVSF``, read back from m+1. ``CGEN_JUMP_N`` reads as zero. The registers
-are reset by the core reset.
+``CGEN_OVSF``, read back from m+1. ``CGEN_JUMP_N`` reads as zero. The
+registers are reset by the core reset.
 
 Front end
 =========
