@@ -13,6 +13,7 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 from mbp_model import cmac, iss, xbar  # noqa: E402
+from mbp_model.cgen import CgenRegisters, CodeGenerator, ModelOrderError  # noqa: E402
 from mbp_model.ctl_timing import Commit, Controller, ModelError  # noqa: E402
 from mbp_model.evt import EventPage, ExternalLine  # noqa: E402
 from mbp_model.dma import Dma, DmaModelError, SystemMemory, read_rows, ROW_BYTES  # noqa: E402
@@ -105,6 +106,16 @@ def build_memory(setup, image_path, test_seed=None):
 # ============================================================================
 
 
+class AbsentPage(iss.RegisterDevice):
+    """A page removed by a build option: every offset reads zero and takes writes."""
+
+    def read(self, address, cycle):
+        return True, 0
+
+    def write(self, address, value, cycle):
+        return True
+
+
 class MeasuredCommits:
     """Commit lines of the RTL, used only for the DMA registers that a load reads while the DMA is busy.
 
@@ -172,7 +183,8 @@ class TopModel:
         self.ownership = xbar.Ownership()
         self.banks = xbar.Banks()
         self.evt = EventPage(self.registers, before_read=lambda cycle: self.mac.advance_fifo(cycle))
-        self.alu = AluCluster(self.ownership, self.banks)
+        self.codegen = CodeGenerator()
+        self.alu = AluCluster(self.ownership, self.banks, codegen=self.codegen)
         self.mac = MacCluster(self.ownership, self.banks, self.evt.raise_timed)
         self.join_clusters()
         self.dma = Dma(
@@ -202,6 +214,7 @@ class TopModel:
         self.registers.attach(3, self.dma)
         self.registers.attach(4, VseqRegisters(self.alu))
         self.registers.attach(5, VmacRegisters(self.mac))
+        self.attach_codegen()
         self.registers.attach(8, self.mailbox)
         self.controller = self.new_controller(data)
         self.runs = []
@@ -220,6 +233,10 @@ class TopModel:
     def resolve_clusters(self, cycle):
         self.alu.resolve(cycle)
         self.mac.resolve(cycle)
+
+    def attach_codegen(self):
+        """The CGEN page, or a page of zeros in a build without the code generator."""
+        self.registers.attach(6, CgenRegisters(self.codegen, self.alu) if self.build.has_cgen else AbsentPage())
 
     def new_controller(self, data):
         clusters = {iss.ALU: self.alu, iss.MAC: self.mac}
@@ -269,11 +286,13 @@ class TopModel:
         for index, value in enumerate(self.core_reset.get("mailbox_h2c", [])):
             self.mailbox.h2c[index] = number(value)
 
-        self.alu = AluCluster(self.ownership, self.banks)
+        self.codegen = CodeGenerator()
+        self.alu = AluCluster(self.ownership, self.banks, codegen=self.codegen)
         self.mac = MacCluster(self.ownership, self.banks, self.evt.raise_timed)
         self.join_clusters()
         self.registers.attach(4, VseqRegisters(self.alu))
         self.registers.attach(5, VmacRegisters(self.mac))
+        self.attach_codegen()
         if self.measured:
             self.measured.segment += 1
         self.controller = self.new_controller(bytes(hart.dtcm))
@@ -358,7 +377,7 @@ def main():
     status = 0
     try:
         model.run()
-    except (ModelError, iss.ProgramError, DmaModelError, UnsupportedError) as error:
+    except (ModelError, iss.ProgramError, DmaModelError, UnsupportedError, ModelOrderError) as error:
         print(f"run_top: {error}", file=sys.stderr)
         status = 1
 
