@@ -673,7 +673,20 @@ class AluCluster(ClusterPort):
                     yield access.bank, access.kind != "read", enter, len(access.elements)
 
     def retired_before(self, cycle):
-        return sum(1 for when, _ in self.retires if when < cycle) & MASK32
+        """Retires before cycle, counting operations whose data waits behind an older one's last store.
+
+        A fault not yet found has F >= cycle, so it cannot stop a retire
+        before cycle, and the planned retire cycle stands.
+        """
+        count = sum(1 for when, _ in self.retires if when < cycle)
+        for operation in self.operations[self.finished_upto:]:
+            if operation.is_config or operation.finished or operation.dropped_at is not None:
+                continue
+            if operation.config_error or operation.retire is None or operation.retire >= cycle:
+                continue
+            if operation.cut is None or operation.retire <= operation.cut + 1:
+                count += 1
+        return count & MASK32
 
     def busy(self, cycle):
         for operation in self.operations:

@@ -98,13 +98,15 @@ def program(seed):
         else:
             period = generator.choice((0, 1, 2, 4, 8, 12, 16, 32))
         stride_a = generator.choice((1, 1, 1, 2, 3, 4, -1))
+        stride_s = generator.choice((1, 1, 2, 4))
         results = results_of(op, mode, length, period)
+        span = results * stride_s
         bank = min(RESULT_BANKS, key=lambda candidate: free[candidate])
-        if free[bank] + results > 4096:
+        if free[bank] + span > 4096:
             lines.append(f"        WAIT_RETIRED {retired}")
             free = {candidate: 0 for candidate in RESULT_BANKS}
         start = free[bank]
-        free[bank] += results
+        free[bank] += span
 
         lines += ["", f"# Operation {index}: {op} {mode} {source}, {length} elements, P = {period}"]
         lines += [
@@ -116,7 +118,7 @@ def program(seed):
         if mode == "TWO":
             lines.append(f"        VCFG    CFG_B0, DESC0({generator.randrange(4096)}, 1, LINEAR, {stride_a})")
         if op == "DESCR" or period:
-            lines.append(f"        VCFG    CFG_S0, DESC0({start}, {bank}, LINEAR, 1)")
+            lines.append(f"        VCFG    CFG_S0, DESC0({start}, {bank}, LINEAR, {stride_s})")
         lines += [
             f"        li      a0, {length}",
             f"        li      a1, {generator.choice((0, 0x80000000)):#x}",

@@ -312,65 +312,56 @@ main:
         sw      t1, 0x30(t0)
 
 # Operation 0: DESCR ONE CS_CTXB, 293 elements, P = 4
-        VCFG    CFG_A0, DESC0(3386, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(4, 3)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x6a17b9
-        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
+        VCFG    CFG_A0, DESC0(3972, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(4, 2)
+        VCFG    CFG_CTXBASE, 6
+        VCFG    CFG_CODE, 0x589890
+        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 4)
         li      a0, 293
-        li      a1, 0x80000000
+        li      a1, 0x0
         VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
-
-# Operation 1: CORR BCAST CS_COMP, 171 elements, P = 72
-        VCFG    CFG_A0, DESC0(229, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(72, 1)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0x8cfe5c
-        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
-        li      a0, 171
-        li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
-
-# Operation 2: CORR TWO CS_CTX, 38 elements, P = 1
-        VCFG    CFG_A0, DESC0(136, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(1, 3)
-        VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0xc10faa
-        VCFG    CFG_B0, DESC0(2303, 1, LINEAR, -1)
-        VCFG    CFG_S0, DESC0(88, 3, LINEAR, 1)
-        li      a0, 38
-        li      a1, 0x0
-        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(1)
-        lw      t1, 0x8(t0)
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0x870
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0x25abb6
+        sw      t1, 0x0(t0)
+        li      t0, MBP_CGEN_CTX(2)
+        lw      t1, 0x30(t0)
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0x12093d26
         sw      t1, 0x2c(t0)
-
-# Operation 3: CORR BCAST CS_COMP, 152 elements, P = 72
-        VCFG    CFG_A0, DESC0(2637, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(72, 3)
-        VCFG    CFG_CTXBASE, 7
-        VCFG    CFG_CODE, 0x1d3b99
-        VCFG    CFG_S0, DESC0(293, 2, LINEAR, 1)
-        li      a0, 152
-        li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(6)
-        li      t1, 0x4
-        sw      t1, 0x2c(t0)
-        li      t2, 33
+        li      t2, 2
 1:      addi    t2, t2, -1
         bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0x3fe
+        sw      t1, 0x2c(t0)
+        li      t2, 40
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+
+# Operation 1: DESCR ONE CS_CTXB, 37 elements, P = 2
+        VCFG    CFG_A0, DESC0(1377, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(2, 2)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x746753
+        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 2)
+        li      a0, 37
+        li      a1, 0x80000000
+        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0x62f
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0xe65
+        sw      t1, 0x2c(t0)
         li      t0, MBP_CGEN_CTX(3)
         lw      t1, 0x18(t0)
 
-# Operation 4: DESCR ONE CS_CTX, 205 elements, P = 2
-        VCFG    CFG_A0, DESC0(1312, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(2, 3)
+# Operation 2: DESCR ONE CS_CTX, 205 elements, P = 2
+        VCFG    CFG_A0, DESC0(3650, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(2, 4)
         VCFG    CFG_CTXBASE, 6
         VCFG    CFG_CODE, 0x8b7199
-        VCFG    CFG_S0, DESC0(365, 2, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(74, 3, LINEAR, 1)
         li      a0, 205
         li      a1, 0x0
         VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
@@ -389,12 +380,12 @@ main:
 1:      addi    t2, t2, -1
         bnez    t2, 1b
 
-# Operation 5: CORR ONE CS_COMP, 21 elements, P = 4
-        VCFG    CFG_A0, DESC0(3775, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(4, 1)
+# Operation 3: CORR ONE CS_COMP, 21 elements, P = 4
+        VCFG    CFG_A0, DESC0(1405, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(4, 4)
         VCFG    CFG_CTXBASE, 0
         VCFG    CFG_CODE, 0x60c290
-        VCFG    CFG_S0, DESC0(570, 2, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(279, 3, LINEAR, 4)
         li      a0, 21
         li      a1, 0x0
         VALU    OP_CORR, LM_ONE + CS_COMP + CLR
@@ -408,280 +399,275 @@ main:
 1:      addi    t2, t2, -1
         bnez    t2, 1b
 
-# Operation 6: DESCR ONE CS_COMP, 207 elements, P = 8
-        VCFG    CFG_A0, DESC0(1285, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(8, 1)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0xcfa6cf
-        VCFG    CFG_S0, DESC0(610, 2, LINEAR, 1)
-        li      a0, 207
-        li      a1, 0x0
-        VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(6)
-        li      t1, 0x18ae013e
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(5)
-        lw      t1, 0x28(t0)
-
-# Operation 7: CORR BCAST CS_CTX, 35 elements, P = 128
-        VCFG    CFG_A0, DESC0(693, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(128, 1)
+# Operation 4: DESCR ONE CS_COMP, 207 elements, P = 8
+        VCFG    CFG_A0, DESC0(1645, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(8, 2)
         VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0x2aa330
-        VCFG    CFG_S0, DESC0(696, 3, LINEAR, 1)
-        li      a0, 35
-        li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0xbc78a6
-        sw      t1, 0x10(t0)
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0xc78fec45
-        sw      t1, 0x2c(t0)
-
-# Operation 8: CORR ONE CS_COMP, 284 elements, P = 1
-        VCFG    CFG_A0, DESC0(320, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(1, 3)
-        VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0x6156c4
-        VCFG    CFG_S0, DESC0(696, 3, LINEAR, 1)
-        li      a0, 284
-        li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0xc82ad589
-        sw      t1, 0x2c(t0)
-
-# Operation 9: DESCR ONE CS_COMP, 116 elements, P = 1
-        VCFG    CFG_A0, DESC0(2989, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(1, 2)
-        VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0x75305d
-        VCFG    CFG_S0, DESC0(817, 2, LINEAR, 1)
-        li      a0, 116
+        VCFG    CFG_CODE, 0x56cef8
+        VCFG    CFG_S0, DESC0(439, 3, LINEAR, 1)
+        li      a0, 207
         li      a1, 0x80000000
         VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0x1dd47ad
+        sw      t1, 0x18(t0)
 
-# Operation 10: CORR TWO CS_CTX, 316 elements, P = 0
-        VCFG    CFG_A0, DESC0(3387, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(0, 0)
-        VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0x301ba9
-        VCFG    CFG_B0, DESC0(1963, 1, LINEAR, 1)
-        li      a0, 316
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0x7b9b70
-        sw      t1, 0x28(t0)
-        li      t2, 7
+# Operation 5: CORR BCAST CS_COMP, 250 elements, P = 128
+        VCFG    CFG_A0, DESC0(330, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(128, 0)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x2b7113
+        VCFG    CFG_S0, DESC0(646, 3, LINEAR, 1)
+        li      a0, 250
+        li      a1, 0x0
+        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0x99a
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0x3a52cb
+        sw      t1, 0x14(t0)
+        li      t2, 39
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0xc52f4fbe
+        sw      t1, 0x2c(t0)
+        li      t2, 3
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0xd
+        sw      t1, 0x2c(t0)
+        li      t2, 8
 1:      addi    t2, t2, -1
         bnez    t2, 1b
 
-# Operation 11: CORR TWO CS_COMP, 152 elements, P = 8
-        VCFG    CFG_A0, DESC0(3907, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(8, 2)
-        VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0x35263b
-        VCFG    CFG_B0, DESC0(2600, 1, LINEAR, 4)
-        VCFG    CFG_S0, DESC0(933, 2, LINEAR, 1)
-        li      a0, 152
-        li      a1, 0x0
-        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
+# Operation 6: CORR TWO CS_CTX, 294 elements, P = 4
+        VCFG    CFG_A0, DESC0(2185, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(4, 2)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x907f96
+        VCFG    CFG_B0, DESC0(936, 1, LINEAR, 3)
+        VCFG    CFG_S0, DESC0(710, 3, LINEAR, 1)
+        li      a0, 294
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(1)
+        lw      t1, 0x10(t0)
+        li      t2, 1
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0xb5e3c
+        sw      t1, 0x0(t0)
+        li      t2, 29
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
 
-# Operation 12: DESCR ONE CS_CTXB, 307 elements, P = 12
-        VCFG    CFG_A0, DESC0(3205, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(12, 2)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0x101e75
-        VCFG    CFG_S0, DESC0(1237, 2, LINEAR, 1)
-        li      a0, 307
-        li      a1, 0x0
-        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(7)
-        li      t1, 0xc
+# Operation 7: DESCR ONE CS_CTX, 83 elements, P = 1
+        VCFG    CFG_A0, DESC0(2408, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(1, 4)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0xb62c22
+        VCFG    CFG_S0, DESC0(1172, 2, LINEAR, 4)
+        li      a0, 83
+        li      a1, 0x80000000
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0xa2
         sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(7)
-        li      t1, 0x5dcf5f
+        li      t2, 19
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0xcc0f6c
+        sw      t1, 0x14(t0)
+        li      t2, 21
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+
+# Operation 8: CORR TWO CS_CTX, 130 elements, P = 4
+        VCFG    CFG_A0, DESC0(2914, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(4, 2)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x8aa672
+        VCFG    CFG_B0, DESC0(1702, 1, LINEAR, -1)
+        VCFG    CFG_S0, DESC0(1504, 2, LINEAR, 4)
+        li      a0, 130
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0x2dc7c7
         sw      t1, 0x10(t0)
 
-# Operation 13: CORR ONE CS_CTXB, 43 elements, P = 8
-        VCFG    CFG_A0, DESC0(3669, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(8, 0)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0xf0d3fa
-        VCFG    CFG_S0, DESC0(1544, 2, LINEAR, 1)
-        li      a0, 43
+# Operation 9: CORR BCAST CS_COMP, 175 elements, P = 64
+        VCFG    CFG_A0, DESC0(336, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(64, 2)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x51158d
+        VCFG    CFG_S0, DESC0(1878, 3, LINEAR, 2)
+        li      a0, 175
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0x943863a5
+        sw      t1, 0x2c(t0)
+
+# Operation 10: DESCR ONE CS_CTX, 12 elements, P = 4
+        VCFG    CFG_A0, DESC0(2195, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(4, 4)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0xbaaad6
+        VCFG    CFG_S0, DESC0(2102, 3, LINEAR, 1)
+        li      a0, 12
         li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0x5
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0x8
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0xc
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
+
+# Operation 11: CORR TWO CS_CTXB, 254 elements, P = 32
+        VCFG    CFG_A0, DESC0(826, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(32, 4)
+        VCFG    CFG_CTXBASE, 5
+        VCFG    CFG_CODE, 0x13bd48
+        VCFG    CFG_B0, DESC0(1419, 1, LINEAR, -1)
+        VCFG    CFG_S0, DESC0(2114, 3, LINEAR, 1)
+        li      a0, 254
+        li      a1, 0x0
+        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(2)
+        lw      t1, 0x14(t0)
+
+# Operation 12: CORR BCAST CS_CTXB, 66 elements, P = 64
+        VCFG    CFG_A0, DESC0(2589, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(64, 4)
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0x2d9b8e
+        VCFG    CFG_S0, DESC0(2226, 3, LINEAR, 1)
+        li      a0, 66
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0x3f4ed95a
         sw      t1, 0x2c(t0)
         li      t2, 5
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-
-# Operation 14: CORR ONE CS_COMP, 40 elements, P = 0
-        VCFG    CFG_A0, DESC0(81, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(0, 2)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x7e465b
-        li      a0, 40
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0x277a91
-        sw      t1, 0x14(t0)
-
-# Operation 15: CORR ONE CS_CTX, 74 elements, P = 12
-        VCFG    CFG_A0, DESC0(875, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(12, 4)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0x20552f
-        VCFG    CFG_S0, DESC0(1584, 2, LINEAR, 1)
-        li      a0, 74
-        li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(0)
-        lw      t1, 0x24(t0)
-
-# Operation 16: CORR BCAST CS_COMP, 107 elements, P = 64
-        VCFG    CFG_A0, DESC0(3544, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(64, 4)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0xc6e59
-        VCFG    CFG_S0, DESC0(1632, 2, LINEAR, 1)
-        li      a0, 107
-        li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0x19dd349
-        sw      t1, 0x1c(t0)
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0xca000e8
-        sw      t1, 0x20(t0)
-
-# Operation 17: DESCR ONE CS_CTXB, 14 elements, P = 16
-        VCFG    CFG_A0, DESC0(154, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(16, 0)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x947f81
-        VCFG    CFG_S0, DESC0(1672, 2, LINEAR, 1)
-        li      a0, 14
-        li      a1, 0x0
-        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x65d
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0xf8d48f
-        sw      t1, 0xc(t0)
-        li      t2, 34
+        li      t0, MBP_CGEN_CTX(7)
+        lw      t1, 0x20(t0)
+        li      t2, 29
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0x1d74353
-        sw      t1, 0x28(t0)
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0x2be
+        sw      t1, 0x2c(t0)
+        li      t2, 2
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+
+# Operation 13: CORR TWO CS_COMP, 11 elements, P = 0
+        VCFG    CFG_A0, DESC0(1132, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(0, 4)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x237475
+        VCFG    CFG_B0, DESC0(2122, 1, LINEAR, 4)
+        li      a0, 11
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0x3
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0x1dce01c9
+        sw      t1, 0x20(t0)
         li      t0, MBP_CGEN_CTX(3)
         li      t1, 0xafd
         sw      t1, 0x2c(t0)
 
-# Operation 18: DESCR ONE CS_CTXB, 174 elements, P = 8
-        VCFG    CFG_A0, DESC0(1797, 0, LINEAR, 4)
+# Operation 14: DESCR ONE CS_CTXB, 174 elements, P = 8
+        VCFG    CFG_A0, DESC0(394, 0, LINEAR, 4)
         VCFG    CFG_POST, POST(8, 0)
-        VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0xc360b3
-        VCFG    CFG_S0, DESC0(1686, 2, LINEAR, 1)
+        VCFG    CFG_CTXBASE, 5
+        VCFG    CFG_CODE, 0x28d2e0
+        VCFG    CFG_S0, DESC0(2226, 3, LINEAR, 1)
         li      a0, 174
-        li      a1, 0x80000000
+        li      a1, 0x0
         VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(3)
-        li      t1, 0x4cb05ec1
-        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0x167500be
+        sw      t1, 0x20(t0)
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0x32478
+        sw      t1, 0x4(t0)
 
-# Operation 19: CORR BCAST CS_COMP, 239 elements, P = 128
-        VCFG    CFG_A0, DESC0(1009, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(128, 4)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0x2d206a
-        VCFG    CFG_S0, DESC0(1860, 2, LINEAR, 1)
-        li      a0, 239
+# Operation 15: DESCR ONE CS_CTXB, 113 elements, P = 0
+        VCFG    CFG_A0, DESC0(2850, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(0, 3)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x8b5230
+        VCFG    CFG_S0, DESC0(2400, 3, LINEAR, 4)
+        li      a0, 113
         li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(6)
-        li      t1, 0xb8378d82
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x16f2eb6
-        sw      t1, 0x18(t0)
-
-# Operation 20: CORR ONE CS_COMP, 22 elements, P = 1
-        VCFG    CFG_A0, DESC0(2090, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(1, 0)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0xbca5f8
-        VCFG    CFG_S0, DESC0(1924, 2, LINEAR, 1)
-        li      a0, 22
-        li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
+        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(1)
+        lw      t1, 0x28(t0)
+        li      t2, 6
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(2)
+        lw      t1, 0x24(t0)
         li      t0, MBP_CGEN_CTX(1)
         li      t1, 0x1f1421c
         sw      t1, 0xc(t0)
-
-# Operation 21: CORR TWO CS_CTXB, 86 elements, P = 12
-        VCFG    CFG_A0, DESC0(1034, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(12, 4)
-        VCFG    CFG_CTXBASE, 7
-        VCFG    CFG_CODE, 0xf59cd1
-        VCFG    CFG_B0, DESC0(1736, 1, LINEAR, 2)
-        VCFG    CFG_S0, DESC0(2100, 2, LINEAR, 1)
-        li      a0, 86
-        li      a1, 0x0
-        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
         li      t0, MBP_CGEN_CTX(6)
-        lw      t1, 0x28(t0)
-        li      t2, 16
+        li      t1, 0xe05270
+        sw      t1, 0x14(t0)
+        li      t2, 32
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(6)
-        lw      t1, 0x0(t0)
+
+# Operation 16: CORR ONE CS_CTXB, 309 elements, P = 16
+        VCFG    CFG_A0, DESC0(2274, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(16, 1)
+        VCFG    CFG_CTXBASE, 6
+        VCFG    CFG_CODE, 0xbfe444
+        VCFG    CFG_S0, DESC0(2852, 3, LINEAR, 2)
+        li      a0, 309
+        li      a1, 0x0
+        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
         li      t0, MBP_CGEN_CTX(7)
         li      t1, 0x13e036
         sw      t1, 0x0(t0)
 
-# Operation 22: DESCR ONE CS_CTXB, 77 elements, P = 4
-        VCFG    CFG_A0, DESC0(2548, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(4, 4)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0xd51536
-        VCFG    CFG_S0, DESC0(2212, 2, LINEAR, 1)
+# Operation 17: DESCR ONE CS_CTXB, 77 elements, P = 4
+        VCFG    CFG_A0, DESC0(2055, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(4, 3)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x8b9dd3
+        VCFG    CFG_S0, DESC0(3156, 3, LINEAR, 2)
         li      a0, 77
         li      a1, 0x80000000
         VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0xf080c
-        sw      t1, 0x4(t0)
-
-# Operation 23: CORR ONE CS_CTX, 62 elements, P = 0
-        VCFG    CFG_A0, DESC0(2428, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(0, 1)
-        VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0x801858
-        li      a0, 62
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0xb6b0f2
-        sw      t1, 0x28(t0)
-        li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0xb7c
+        li      t0, MBP_CGEN_CTX(6)
+        lw      t1, 0x30(t0)
+        li      t2, 25
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0xe
         sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0x70b54c
+        sw      t1, 0x0(t0)
+
+# Operation 18: CORR ONE CS_COMP, 193 elements, P = 8
+        VCFG    CFG_A0, DESC0(2651, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(8, 0)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0x713b83
+        VCFG    CFG_S0, DESC0(3310, 3, LINEAR, 2)
+        li      a0, 193
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
         li      t0, MBP_CGEN_CTX(4)
         li      t1, 0x190f0d1
         sw      t1, 0x14(t0)
@@ -691,13 +677,14 @@ main:
         li      t2, 1
 1:      addi    t2, t2, -1
         bnez    t2, 1b
+        WAIT_RETIRED 19
 
-# Operation 24: CORR BCAST CS_COMP, 263 elements, P = 64
-        VCFG    CFG_A0, DESC0(3350, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(64, 2)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0x730b19
-        VCFG    CFG_S0, DESC0(2289, 2, LINEAR, 1)
+# Operation 19: CORR BCAST CS_COMP, 263 elements, P = 64
+        VCFG    CFG_A0, DESC0(2501, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(64, 1)
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0x9eba87
+        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 4)
         li      a0, 263
         li      a1, 0x0
         VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
@@ -707,197 +694,184 @@ main:
         li      t0, MBP_CGEN_CTX(5)
         lw      t1, 0x24(t0)
 
-# Operation 25: CORR BCAST CS_CTX, 254 elements, P = 128
-        VCFG    CFG_A0, DESC0(2382, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(128, 0)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0xb8a617
-        VCFG    CFG_S0, DESC0(2489, 2, LINEAR, 1)
+# Operation 20: CORR BCAST CS_CTX, 254 elements, P = 128
+        VCFG    CFG_A0, DESC0(170, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(128, 3)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0xa23c4b
+        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 2)
         li      a0, 254
-        li      a1, 0x0
+        li      a1, 0x80000000
         VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(4)
+        li      t0, MBP_CGEN_CTX(2)
         lw      t1, 0x30(t0)
+        li      t0, MBP_CGEN_CTX(5)
+        lw      t1, 0x30(t0)
+
+# Operation 21: CORR BCAST CS_CTXB, 79 elements, P = 72
+        VCFG    CFG_A0, DESC0(3969, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(72, 1)
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0x82a4c1
+        VCFG    CFG_S0, DESC0(128, 3, LINEAR, 2)
+        li      a0, 79
+        li      a1, 0x0
+        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(1)
+        lw      t1, 0x18(t0)
+        li      t2, 5
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0xb5d28dee
+        sw      t1, 0x2c(t0)
+
+# Operation 22: CORR TWO CS_COMP, 143 elements, P = 8
+        VCFG    CFG_A0, DESC0(1943, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(8, 2)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x118cc4
+        VCFG    CFG_B0, DESC0(613, 1, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(144, 3, LINEAR, 1)
+        li      a0, 143
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(0)
+        li      t1, 0xbc2e9ff5
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0x3
+        sw      t1, 0x30(t0)
+        li      t0, MBP_CGEN_CTX(7)
+        lw      t1, 0x24(t0)
+
+# Operation 23: DESCR ONE CS_COMP, 127 elements, P = 0
+        VCFG    CFG_A0, DESC0(2593, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(0, 3)
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0xc910c2
+        VCFG    CFG_S0, DESC0(416, 3, LINEAR, 4)
+        li      a0, 127
+        li      a1, 0x80000000
+        VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0x1bdfaac
+        sw      t1, 0x8(t0)
+
+# Operation 24: CORR BCAST CS_CTX, 312 elements, P = 72
+        VCFG    CFG_A0, DESC0(1135, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(72, 1)
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0x5c7061
+        VCFG    CFG_S0, DESC0(800, 2, LINEAR, 1)
+        li      a0, 312
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0xb
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0x524
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(1)
+        lw      t1, 0x0(t0)
         li      t2, 39
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0xcc5
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0x7c0
-        sw      t1, 0x2c(t0)
-        li      t2, 33
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
 
-# Operation 26: DESCR ONE CS_COMP, 52 elements, P = 16
-        VCFG    CFG_A0, DESC0(2909, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(16, 0)
-        VCFG    CFG_CTXBASE, 7
-        VCFG    CFG_CODE, 0x50dc5
-        VCFG    CFG_S0, DESC0(2553, 2, LINEAR, 1)
-        li      a0, 52
+# Operation 25: DESCR ONE CS_CTX, 19 elements, P = 32
+        VCFG    CFG_A0, DESC0(2805, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(32, 2)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0x9cfd71
+        VCFG    CFG_S0, DESC0(924, 3, LINEAR, 4)
+        li      a0, 19
         li      a1, 0x0
-        VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
+
+# Operation 26: DESCR ONE CS_CTX, 255 elements, P = 32
+        VCFG    CFG_A0, DESC0(1898, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(32, 1)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x766b5e
+        VCFG    CFG_S0, DESC0(1000, 3, LINEAR, 1)
+        li      a0, 255
+        li      a1, 0x80000000
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(7)
+        lw      t1, 0x14(t0)
+
+# Operation 27: DESCR ONE CS_CTX, 42 elements, P = 0
+        VCFG    CFG_A0, DESC0(3935, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(0, 2)
+        VCFG    CFG_CTXBASE, 6
+        VCFG    CFG_CODE, 0xd910dd
+        VCFG    CFG_S0, DESC0(1016, 2, LINEAR, 1)
+        li      a0, 42
+        li      a1, 0x80000000
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0x26fb5e56
+        sw      t1, 0x2c(t0)
+
+# Operation 28: DESCR ONE CS_CTXB, 76 elements, P = 0
+        VCFG    CFG_A0, DESC0(2082, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(0, 1)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0x767fe9
+        VCFG    CFG_S0, DESC0(1058, 2, LINEAR, 4)
+        li      a0, 76
+        li      a1, 0x80000000
+        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
+
+# Operation 29: DESCR ONE CS_CTX, 270 elements, P = 2
+        VCFG    CFG_A0, DESC0(962, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(2, 3)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0x30ab1c
+        VCFG    CFG_S0, DESC0(1255, 3, LINEAR, 2)
+        li      a0, 270
+        li      a1, 0x0
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
         li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x1459e2f
+        lw      t1, 0x28(t0)
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0xa8dc32
         sw      t1, 0x18(t0)
         li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0x3
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0xd4a74958
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0x5610179
-        sw      t1, 0x20(t0)
-        li      t2, 36
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-
-# Operation 27: CORR BCAST CS_COMP, 120 elements, P = 72
-        VCFG    CFG_A0, DESC0(3274, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(72, 1)
-        VCFG    CFG_CTXBASE, 7
-        VCFG    CFG_CODE, 0xca2e36
-        VCFG    CFG_S0, DESC0(2605, 2, LINEAR, 1)
-        li      a0, 120
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(5)
-        lw      t1, 0x10(t0)
-        li      t0, MBP_CGEN_CTX(3)
-        lw      t1, 0x0(t0)
-        li      t0, MBP_CGEN_CTX(6)
-        li      t1, 0xeee
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0xbb798e9b
-        sw      t1, 0x2c(t0)
+        li      t1, 0x7da875
+        sw      t1, 0xc(t0)
         li      t2, 38
 1:      addi    t2, t2, -1
         bnez    t2, 1b
 
-# Operation 28: CORR BCAST CS_CTX, 312 elements, P = 72
-        VCFG    CFG_A0, DESC0(1331, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(72, 1)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0xe4d4ad
-        VCFG    CFG_S0, DESC0(2653, 2, LINEAR, 1)
-        li      a0, 312
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(4)
-        lw      t1, 0xc(t0)
-        li      t2, 14
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0x6
-        sw      t1, 0x2c(t0)
-
-# Operation 29: CORR ONE CS_CTX, 30 elements, P = 0
-        VCFG    CFG_A0, DESC0(1774, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(0, 0)
-        VCFG    CFG_CTXBASE, 7
-        VCFG    CFG_CODE, 0xb43456
-        li      a0, 30
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0x2c354a1b
-        sw      t1, 0x2c(t0)
-        li      t2, 26
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(3)
-        li      t1, 0x1805047
-        sw      t1, 0x18(t0)
-        li      t2, 15
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-
-# Operation 30: DESCR ONE CS_CTXB, 238 elements, P = 16
-        VCFG    CFG_A0, DESC0(3700, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(16, 2)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x7f0fad
-        VCFG    CFG_S0, DESC0(2869, 2, LINEAR, 1)
-        li      a0, 238
+# Operation 30: DESCR ONE CS_CTXB, 311 elements, P = 0
+        VCFG    CFG_A0, DESC0(1633, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(0, 4)
+        VCFG    CFG_CTXBASE, 6
+        VCFG    CFG_CODE, 0xeb7fec
+        VCFG    CFG_S0, DESC0(1362, 2, LINEAR, 4)
+        li      a0, 311
         li      a1, 0x0
         VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
         li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0xd
+        li      t1, 0x2
         sw      t1, 0x2c(t0)
+        li      t2, 14
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(6)
+        lw      t1, 0x0(t0)
 
-# Operation 31: CORR BCAST CS_CTXB, 102 elements, P = 72
-        VCFG    CFG_A0, DESC0(1247, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(72, 0)
+# Operation 31: CORR BCAST CS_CTXB, 258 elements, P = 72
+        VCFG    CFG_A0, DESC0(328, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(72, 1)
         VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0x63243e
-        VCFG    CFG_S0, DESC0(2968, 3, LINEAR, 1)
-        li      a0, 102
-        li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x428c96
-        sw      t1, 0x10(t0)
-        li      t2, 20
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x8
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(0)
-        lw      t1, 0x30(t0)
-        li      t2, 6
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(3)
-        li      t1, 0x215c1c0b
-        sw      t1, 0x2c(t0)
-
-# Operation 32: CORR ONE CS_COMP, 231 elements, P = 16
-        VCFG    CFG_A0, DESC0(2195, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(16, 2)
-        VCFG    CFG_CTXBASE, 3
-        VCFG    CFG_CODE, 0x3ed43a
-        VCFG    CFG_S0, DESC0(2992, 3, LINEAR, 1)
-        li      a0, 231
-        li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0xb2b3d222
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(0)
-        lw      t1, 0x20(t0)
-        li      t0, MBP_CGEN_CTX(3)
-        lw      t1, 0x20(t0)
-        li      t0, MBP_CGEN_CTX(1)
-        lw      t1, 0x2c(t0)
-
-# Operation 33: CORR ONE CS_CTXB, 92 elements, P = 1
-        VCFG    CFG_A0, DESC0(480, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(1, 1)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0xda2770
-        VCFG    CFG_S0, DESC0(3104, 3, LINEAR, 1)
-        li      a0, 92
-        li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
-
-# Operation 34: CORR BCAST CS_CTXB, 258 elements, P = 72
-        VCFG    CFG_A0, DESC0(2561, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(72, 0)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0x880e18
-        VCFG    CFG_S0, DESC0(3107, 2, LINEAR, 1)
+        VCFG    CFG_CODE, 0x717f5e
+        VCFG    CFG_S0, DESC0(1795, 3, LINEAR, 2)
         li      a0, 258
         li      a1, 0x0
         VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        lw      t1, 0x30(t0)
         li      t0, MBP_CGEN_CTX(7)
         li      t1, 0x451e07ea
         sw      t1, 0x2c(t0)
@@ -907,20 +881,18 @@ main:
         li      t0, MBP_CGEN_CTX(1)
         li      t1, 0xee
         sw      t1, 0x2c(t0)
-        WAIT_RETIRED 35
+        li      t0, MBP_CGEN_CTX(5)
+        lw      t1, 0x10(t0)
 
-# Operation 35: CORR ONE CS_CTXB, 196 elements, P = 1
-        VCFG    CFG_A0, DESC0(2488, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(1, 0)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0xd76519
-        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
-        li      a0, 196
-        li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(3)
-        li      t1, 0x826
-        sw      t1, 0x2c(t0)
+# Operation 32: CORR BCAST CS_CTXB, 50 elements, P = 72
+        VCFG    CFG_A0, DESC0(1682, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(72, 2)
+        VCFG    CFG_CTXBASE, 5
+        VCFG    CFG_CODE, 0x8262cd
+        VCFG    CFG_S0, DESC0(2131, 3, LINEAR, 1)
+        li      a0, 50
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
         li      t0, MBP_CGEN_CTX(7)
         li      t1, 0xd08ef562
         sw      t1, 0x2c(t0)
@@ -929,68 +901,61 @@ main:
         li      t0, MBP_CGEN_CTX(3)
         li      t1, 0xd1300a6
         sw      t1, 0x20(t0)
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0x889f5e9a
+        sw      t1, 0x2c(t0)
 
-# Operation 36: CORR ONE CS_CTXB, 275 elements, P = 12
-        VCFG    CFG_A0, DESC0(2443, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(12, 2)
+# Operation 33: CORR TWO CS_CTXB, 168 elements, P = 0
+        VCFG    CFG_A0, DESC0(1218, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(0, 2)
         VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x45cda9
-        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
-        li      a0, 275
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0xa25c57
-        sw      t1, 0x8(t0)
-        li      t0, MBP_CGEN_CTX(5)
-        lw      t1, 0x24(t0)
-        li      t2, 18
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(7)
+        VCFG    CFG_CODE, 0xc8e289
+        VCFG    CFG_B0, DESC0(2683, 1, LINEAR, 3)
+        li      a0, 168
+        li      a1, 0x0
+        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(4)
         li      t1, 0x1daf0a5
         sw      t1, 0x14(t0)
         li      t0, MBP_CGEN_CTX(6)
         lw      t1, 0x4(t0)
-
-# Operation 37: CORR ONE CS_CTX, 270 elements, P = 32
-        VCFG    CFG_A0, DESC0(2063, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(32, 1)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x5c905c
-        VCFG    CFG_S0, DESC0(176, 3, LINEAR, 1)
-        li      a0, 270
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0x1107322
-        sw      t1, 0x14(t0)
         li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x389c1ccf
+        li      t1, 0x7dff04ae
         sw      t1, 0x2c(t0)
+
+# Operation 34: CORR ONE CS_COMP, 295 elements, P = 12
+        VCFG    CFG_A0, DESC0(3297, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(12, 2)
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0x9927a8
+        VCFG    CFG_S0, DESC0(2131, 3, LINEAR, 2)
+        li      a0, 295
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0xafe
+        sw      t1, 0x2c(t0)
+        li      t2, 9
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
         li      t0, MBP_CGEN_CTX(1)
         li      t1, 0xf06
         sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(0)
+        lw      t1, 0x20(t0)
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0xa
+        sw      t1, 0x2c(t0)
 
-# Operation 38: DESCR ONE CS_CTX, 281 elements, P = 8
-        VCFG    CFG_A0, DESC0(876, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(8, 1)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0x11180c
-        VCFG    CFG_S0, DESC0(240, 3, LINEAR, 1)
-        li      a0, 281
-        li      a1, 0x0
-        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
-
-# Operation 39: CORR ONE CS_COMP, 90 elements, P = 16
-        VCFG    CFG_A0, DESC0(3015, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(16, 3)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0x384da6
-        VCFG    CFG_S0, DESC0(521, 3, LINEAR, 1)
+# Operation 35: CORR ONE CS_CTX, 90 elements, P = 16
+        VCFG    CFG_A0, DESC0(3986, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(16, 2)
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0xe42b06
+        VCFG    CFG_S0, DESC0(2515, 3, LINEAR, 2)
         li      a0, 90
         li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
+        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
         li      t0, MBP_CGEN_CTX(7)
         lw      t1, 0xc(t0)
         li      t0, MBP_CGEN_CTX(5)
@@ -1000,6 +965,78 @@ main:
         lw      t1, 0x10(t0)
         li      t0, MBP_CGEN_CTX(0)
         lw      t1, 0x30(t0)
+
+# Operation 36: CORR ONE CS_CTXB, 317 elements, P = 16
+        VCFG    CFG_A0, DESC0(3755, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(16, 0)
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0xf5e4c4
+        VCFG    CFG_S0, DESC0(2595, 3, LINEAR, 2)
+        li      a0, 317
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
+
+# Operation 37: CORR TWO CS_COMP, 163 elements, P = 8
+        VCFG    CFG_A0, DESC0(3344, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(8, 4)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x73d87f
+        VCFG    CFG_B0, DESC0(2473, 1, LINEAR, 3)
+        VCFG    CFG_S0, DESC0(2606, 2, LINEAR, 4)
+        li      a0, 163
+        li      a1, 0x0
+        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0x815018b
+        sw      t1, 0x20(t0)
+        li      t0, MBP_CGEN_CTX(6)
+        lw      t1, 0x24(t0)
+        li      t2, 27
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0xe5346059
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(0)
+        lw      t1, 0x4(t0)
+
+# Operation 38: CORR TWO CS_CTXB, 192 elements, P = 32
+        VCFG    CFG_A0, DESC0(3182, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(32, 3)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0x7bd558
+        VCFG    CFG_B0, DESC0(2904, 1, LINEAR, -1)
+        VCFG    CFG_S0, DESC0(2899, 3, LINEAR, 2)
+        li      a0, 192
+        li      a1, 0x0
+        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0xd
+        sw      t1, 0x2c(t0)
+        li      t2, 9
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(4)
+        lw      t1, 0x18(t0)
+        li      t2, 33
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(4)
+        lw      t1, 0x2c(t0)
+        li      t2, 22
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+
+# Operation 39: CORR TWO CS_CTX, 253 elements, P = 16
+        VCFG    CFG_A0, DESC0(748, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(16, 0)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x34c590
+        VCFG    CFG_B0, DESC0(1225, 1, LINEAR, 4)
+        VCFG    CFG_S0, DESC0(3091, 3, LINEAR, 4)
+        li      a0, 253
+        li      a1, 0x0
+        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
 
         WAIT_RETIRED 40
         li      s1, 0

@@ -312,233 +312,210 @@ main:
         sw      t1, 0x30(t0)
 
 # Operation 0: DESCR ONE CS_COMP, 71 elements, P = 8
-        VCFG    CFG_A0, DESC0(1724, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(8, 0)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0xe5e138
+        VCFG    CFG_A0, DESC0(494, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(8, 3)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0xe8a35
         VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
         li      a0, 71
-        li      a1, 0x0
+        li      a1, 0x80000000
         VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
-
-# Operation 1: CORR ONE CS_CTX, 14 elements, P = 1
-        VCFG    CFG_A0, DESC0(552, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(1, 0)
-        VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0xbabb7f
-        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
-        li      a0, 14
-        li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0xb
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0x1
         sw      t1, 0x2c(t0)
-        li      t2, 1
+        li      t2, 5
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(6)
-        li      t1, 0x4d86ef
-        sw      t1, 0xc(t0)
+        li      t0, MBP_CGEN_CTX(0)
+        li      t1, 0x5
+        sw      t1, 0x2c(t0)
+        li      t2, 11
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
 
-# Operation 2: DESCR ONE CS_COMP, 59 elements, P = 8
-        VCFG    CFG_A0, DESC0(4003, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(8, 0)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0x72daf0
-        VCFG    CFG_S0, DESC0(71, 2, LINEAR, 1)
-        li      a0, 59
-        li      a1, 0x0
-        VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(6)
-        lw      t1, 0x2c(t0)
-        li      t2, 15
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
+# Operation 1: CORR BCAST CS_COMP, 2 elements, P = 72
+        VCFG    CFG_A0, DESC0(2030, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(72, 1)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0x112ff
+        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
+        li      a0, 2
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
         li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0x1ad42f3
-        sw      t1, 0x14(t0)
-        li      t2, 29
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
+        li      t1, 0x7e
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(0)
+        lw      t1, 0x30(t0)
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0x2fd928
+        sw      t1, 0xc(t0)
+        li      t0, MBP_CGEN_CTX(5)
+        lw      t1, 0x0(t0)
 
-# Operation 3: CORR ONE CS_COMP, 301 elements, P = 16
-        VCFG    CFG_A0, DESC0(2686, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(16, 1)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x425424
-        VCFG    CFG_S0, DESC0(112, 3, LINEAR, 1)
+# Operation 2: CORR ONE CS_COMP, 301 elements, P = 16
+        VCFG    CFG_A0, DESC0(1178, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(16, 2)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x4307c6
+        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 2)
         li      a0, 301
         li      a1, 0x80000000
         VALU    OP_CORR, LM_ONE + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(6)
-        li      t1, 0x11
-        sw      t1, 0x30(t0)
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0x2
-        sw      t1, 0x2c(t0)
-        li      t2, 15
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
+
+# Operation 3: CORR ONE CS_COMP, 31 elements, P = 8
+        VCFG    CFG_A0, DESC0(1320, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(8, 1)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0x74115c
+        VCFG    CFG_S0, DESC0(71, 2, LINEAR, 1)
+        li      a0, 31
+        li      a1, 0x0
+        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
         li      t0, MBP_CGEN_CTX(0)
         lw      t1, 0xc(t0)
         li      t0, MBP_CGEN_CTX(1)
         li      t1, 0x3a6b86a7
         sw      t1, 0x2c(t0)
-
-# Operation 4: CORR BCAST CS_CTXB, 133 elements, P = 128
-        VCFG    CFG_A0, DESC0(2283, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(128, 4)
-        VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0x26af80
-        VCFG    CFG_S0, DESC0(130, 2, LINEAR, 1)
-        li      a0, 133
-        li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(6)
-        li      t1, 0xb948f82a
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0x475
         sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(0)
+        li      t1, 0x68a
+        sw      t1, 0x2c(t0)
+        li      t2, 33
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+
+# Operation 4: CORR ONE CS_CTX, 53 elements, P = 0
+        VCFG    CFG_A0, DESC0(861, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(0, 1)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0x854efa
+        li      a0, 53
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0x6cc636
+        sw      t1, 0x18(t0)
+        li      t0, MBP_CGEN_CTX(3)
+        lw      t1, 0x18(t0)
+        li      t0, MBP_CGEN_CTX(0)
+        li      t1, 0x329a5
+        sw      t1, 0x0(t0)
         li      t2, 7
 1:      addi    t2, t2, -1
         bnez    t2, 1b
+
+# Operation 5: CORR TWO CS_CTXB, 11 elements, P = 1
+        VCFG    CFG_A0, DESC0(2372, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(1, 2)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x4e0cb
+        VCFG    CFG_B0, DESC0(3377, 1, LINEAR, 3)
+        VCFG    CFG_S0, DESC0(95, 2, LINEAR, 2)
+        li      a0, 11
+        li      a1, 0x0
+        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
+
+# Operation 6: CORR BCAST CS_CTX, 233 elements, P = 64
+        VCFG    CFG_A0, DESC0(3795, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(64, 1)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0x15d31
+        VCFG    CFG_S0, DESC0(288, 3, LINEAR, 4)
+        li      a0, 233
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
+
+# Operation 7: CORR BCAST CS_CTX, 114 elements, P = 72
+        VCFG    CFG_A0, DESC0(3058, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(72, 3)
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0x23c11b
+        VCFG    CFG_S0, DESC0(447, 2, LINEAR, 1)
+        li      a0, 114
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
         li      t0, MBP_CGEN_CTX(1)
         li      t1, 0x1
         sw      t1, 0x2c(t0)
-        li      t2, 34
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(7)
-        li      t1, 0x6cc0148
-        sw      t1, 0x20(t0)
-
-# Operation 5: CORR ONE CS_COMP, 224 elements, P = 16
-        VCFG    CFG_A0, DESC0(174, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(16, 4)
-        VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0xe1a5db
-        VCFG    CFG_S0, DESC0(130, 2, LINEAR, 1)
-        li      a0, 224
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        lw      t1, 0x28(t0)
         li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0x9
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0x69897f7f
-        sw      t1, 0x2c(t0)
-        li      t2, 20
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(3)
-        lw      t1, 0x28(t0)
-
-# Operation 6: CORR ONE CS_CTXB, 250 elements, P = 32
-        VCFG    CFG_A0, DESC0(604, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(32, 0)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0x62e2b
-        VCFG    CFG_S0, DESC0(242, 2, LINEAR, 1)
-        li      a0, 250
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0x313
-        sw      t1, 0x2c(t0)
-        li      t2, 24
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(6)
-        lw      t1, 0x8(t0)
-
-# Operation 7: CORR ONE CS_CTXB, 64 elements, P = 1
-        VCFG    CFG_A0, DESC0(2740, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(1, 3)
-        VCFG    CFG_CTXBASE, 3
-        VCFG    CFG_CODE, 0xb151ad
-        VCFG    CFG_S0, DESC0(256, 3, LINEAR, 1)
-        li      a0, 64
-        li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
-
-# Operation 8: CORR TWO CS_CTX, 256 elements, P = 8
-        VCFG    CFG_A0, DESC0(3744, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(8, 1)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x44d96a
-        VCFG    CFG_B0, DESC0(3966, 1, LINEAR, 1)
-        VCFG    CFG_S0, DESC0(298, 2, LINEAR, 1)
-        li      a0, 256
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(7)
-        lw      t1, 0x10(t0)
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x118dd00
-        sw      t1, 0x10(t0)
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0x312001
-        sw      t1, 0x24(t0)
-        li      t2, 12
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-
-# Operation 9: CORR ONE CS_CTXB, 36 elements, P = 1
-        VCFG    CFG_A0, DESC0(307, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(1, 1)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0x63fdf8
-        VCFG    CFG_S0, DESC0(768, 3, LINEAR, 1)
-        li      a0, 36
-        li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(7)
-        li      t1, 0x1cb
-        sw      t1, 0x2c(t0)
-        li      t2, 28
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0xb
-        sw      t1, 0x2c(t0)
-
-# Operation 10: DESCR ONE CS_CTX, 238 elements, P = 4
-        VCFG    CFG_A0, DESC0(2937, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(4, 4)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0x7776fa
-        VCFG    CFG_S0, DESC0(810, 2, LINEAR, 1)
-        li      a0, 238
-        li      a1, 0x80000000
-        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
-
-# Operation 11: CORR TWO CS_COMP, 94 elements, P = 16
-        VCFG    CFG_A0, DESC0(438, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(16, 3)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0x67a87d
-        VCFG    CFG_B0, DESC0(2078, 1, LINEAR, 3)
-        VCFG    CFG_S0, DESC0(1048, 2, LINEAR, 1)
-        li      a0, 94
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(5)
-        lw      t1, 0x14(t0)
-        li      t0, MBP_CGEN_CTX(1)
-        lw      t1, 0x2c(t0)
+        li      t1, 0x162a35a
+        sw      t1, 0xc(t0)
         li      t2, 40
 1:      addi    t2, t2, -1
         bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(7)
+        lw      t1, 0x2c(t0)
+
+# Operation 8: CORR TWO CS_CTX, 193 elements, P = 8
+        VCFG    CFG_A0, DESC0(3432, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(8, 3)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x650936
+        VCFG    CFG_B0, DESC0(1897, 1, LINEAR, 2)
+        VCFG    CFG_S0, DESC0(487, 2, LINEAR, 4)
+        li      a0, 193
+        li      a1, 0x0
+        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0x11
+        sw      t1, 0x30(t0)
+        li      t2, 37
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0xf
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(6)
+        lw      t1, 0x30(t0)
+        li      t2, 3
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+
+# Operation 9: DESCR ONE CS_CTXB, 201 elements, P = 4
+        VCFG    CFG_A0, DESC0(3595, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(4, 1)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x1cb0a3
+        VCFG    CFG_S0, DESC0(960, 3, LINEAR, 2)
+        li      a0, 201
+        li      a1, 0x0
+        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0x3fa4502f
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0x7
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0x190cd39
+        sw      t1, 0x14(t0)
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0x0
+        sw      t1, 0x30(t0)
+
+# Operation 10: CORR TWO CS_COMP, 29 elements, P = 32
+        VCFG    CFG_A0, DESC0(2078, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(32, 3)
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0x5c2ff4
+        VCFG    CFG_B0, DESC0(2709, 1, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(1362, 3, LINEAR, 4)
+        li      a0, 29
+        li      a1, 0x0
+        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
         li      t0, MBP_CGEN_CTX(3)
         li      t1, 0xc3de54
         sw      t1, 0x28(t0)
 
-# Operation 12: CORR ONE CS_CTXB, 239 elements, P = 32
-        VCFG    CFG_A0, DESC0(1453, 0, LINEAR, 4)
+# Operation 11: CORR ONE CS_CTXB, 239 elements, P = 32
+        VCFG    CFG_A0, DESC0(773, 0, LINEAR, 4)
         VCFG    CFG_POST, POST(32, 0)
-        VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0x6725e0
-        VCFG    CFG_S0, DESC0(1056, 3, LINEAR, 1)
+        VCFG    CFG_CTXBASE, 6
+        VCFG    CFG_CODE, 0xf1777e
+        VCFG    CFG_S0, DESC0(1362, 3, LINEAR, 1)
         li      a0, 239
         li      a1, 0x0
         VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
@@ -557,45 +534,45 @@ main:
         li      t1, 0x1f1dc8e
         sw      t1, 0xc(t0)
 
-# Operation 13: DESCR ONE CS_CTX, 250 elements, P = 1
-        VCFG    CFG_A0, DESC0(3973, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(1, 2)
-        VCFG    CFG_CTXBASE, 7
-        VCFG    CFG_CODE, 0x445686
-        VCFG    CFG_S0, DESC0(1112, 3, LINEAR, 1)
+# Operation 12: DESCR ONE CS_CTX, 250 elements, P = 1
+        VCFG    CFG_A0, DESC0(2743, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(1, 3)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0xe0a546
+        VCFG    CFG_S0, DESC0(1418, 3, LINEAR, 4)
         li      a0, 250
         li      a1, 0x80000000
         VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
 
-# Operation 14: CORR BCAST CS_CTXB, 90 elements, P = 72
-        VCFG    CFG_A0, DESC0(1104, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(72, 0)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0x7fde17
-        VCFG    CFG_S0, DESC0(1128, 2, LINEAR, 1)
+# Operation 13: CORR BCAST CS_CTXB, 90 elements, P = 72
+        VCFG    CFG_A0, DESC0(443, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(72, 1)
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0x61b4b1
+        VCFG    CFG_S0, DESC0(2023, 2, LINEAR, 1)
         li      a0, 90
         li      a1, 0x80000000
         VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0x8eb
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0x77a70061
         sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x120c01b3
-        sw      t1, 0x20(t0)
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0xf7b2de
-        sw      t1, 0x8(t0)
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0x907
+        sw      t1, 0x2c(t0)
 
-# Operation 15: CORR TWO CS_CTX, 134 elements, P = 12
-        VCFG    CFG_A0, DESC0(2733, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(12, 2)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0x84a133
-        VCFG    CFG_B0, DESC0(761, 1, LINEAR, 1)
-        VCFG    CFG_S0, DESC0(1144, 2, LINEAR, 1)
-        li      a0, 134
-        li      a1, 0x0
-        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
+# Operation 14: CORR TWO CS_CTXB, 70 elements, P = 32
+        VCFG    CFG_A0, DESC0(628, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(32, 2)
+        VCFG    CFG_CTXBASE, 5
+        VCFG    CFG_CODE, 0x4dde0a
+        VCFG    CFG_B0, DESC0(2733, 1, LINEAR, 4)
+        VCFG    CFG_S0, DESC0(2039, 2, LINEAR, 2)
+        li      a0, 70
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0xc841a4
+        sw      t1, 0xc(t0)
         li      t0, MBP_CGEN_CTX(2)
         lw      t1, 0x28(t0)
         li      t2, 3
@@ -606,288 +583,264 @@ main:
         li      t2, 18
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(0)
-        lw      t1, 0x4(t0)
 
-# Operation 16: CORR TWO CS_CTX, 165 elements, P = 12
-        VCFG    CFG_A0, DESC0(2741, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(12, 3)
+# Operation 15: DESCR ONE CS_CTX, 59 elements, P = 16
+        VCFG    CFG_A0, DESC0(1750, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(16, 2)
         VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x2a9f8f
-        VCFG    CFG_B0, DESC0(4076, 1, LINEAR, 1)
-        VCFG    CFG_S0, DESC0(1320, 2, LINEAR, 1)
-        li      a0, 165
+        VCFG    CFG_CODE, 0x13cf8a
+        VCFG    CFG_S0, DESC0(2103, 2, LINEAR, 2)
+        li      a0, 59
         li      a1, 0x80000000
-        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0xde9
+        sw      t1, 0x2c(t0)
+        li      t2, 9
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
         li      t0, MBP_CGEN_CTX(7)
-        lw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(3)
-        lw      t1, 0x14(t0)
-        li      t2, 16
+        lw      t1, 0xc(t0)
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0x7
+        sw      t1, 0x2c(t0)
+        li      t2, 24
 1:      addi    t2, t2, -1
         bnez    t2, 1b
 
-# Operation 17: CORR BCAST CS_CTXB, 96 elements, P = 72
-        VCFG    CFG_A0, DESC0(1109, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(72, 1)
+# Operation 16: DESCR ONE CS_CTX, 71 elements, P = 4
+        VCFG    CFG_A0, DESC0(3278, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(4, 2)
         VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0xcefc3d
-        VCFG    CFG_S0, DESC0(1362, 3, LINEAR, 1)
-        li      a0, 96
+        VCFG    CFG_CODE, 0xe0eab4
+        VCFG    CFG_S0, DESC0(2221, 2, LINEAR, 4)
+        li      a0, 71
         li      a1, 0x80000000
-        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0xed097b21
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(5)
-        lw      t1, 0x30(t0)
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
         li      t0, MBP_CGEN_CTX(4)
         li      t1, 0x157607a
         sw      t1, 0x28(t0)
         li      t2, 20
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-
-# Operation 18: CORR ONE CS_CTXB, 183 elements, P = 32
-        VCFG    CFG_A0, DESC0(718, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(32, 1)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0xf5ee6f
-        VCFG    CFG_S0, DESC0(1386, 3, LINEAR, 1)
-        li      a0, 183
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x5
-        sw      t1, 0x2c(t0)
-        li      t2, 28
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-
-# Operation 19: DESCR ONE CS_CTXB, 123 elements, P = 16
-        VCFG    CFG_A0, DESC0(2331, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(16, 3)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0x5c1d43
-        VCFG    CFG_S0, DESC0(1426, 3, LINEAR, 1)
-        li      a0, 123
-        li      a1, 0x80000000
-        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(7)
-        li      t1, 0xc
-        sw      t1, 0x2c(t0)
-        li      t2, 17
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-
-# Operation 20: DESCR ONE CS_CTXB, 130 elements, P = 1
-        VCFG    CFG_A0, DESC0(1536, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(1, 1)
-        VCFG    CFG_CTXBASE, 3
-        VCFG    CFG_CODE, 0xba609a
-        VCFG    CFG_S0, DESC0(1528, 2, LINEAR, 1)
-        li      a0, 130
-        li      a1, 0x0
-        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0x1f959d
-        sw      t1, 0x24(t0)
-        li      t0, MBP_CGEN_CTX(2)
-        lw      t1, 0x18(t0)
-        WAIT_RETIRED 21
-
-# Operation 21: CORR TWO CS_COMP, 297 elements, P = 1
-        VCFG    CFG_A0, DESC0(3232, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(1, 1)
-        VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0x646df4
-        VCFG    CFG_B0, DESC0(3881, 1, LINEAR, 1)
-        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
-        li      a0, 297
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0x131f03f
-        sw      t1, 0x24(t0)
-        li      t2, 33
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(7)
-        lw      t1, 0x2c(t0)
         li      t0, MBP_CGEN_CTX(6)
-        li      t1, 0x17a1ef
-        sw      t1, 0x1c(t0)
+        li      t1, 0x1ea5944
+        sw      t1, 0x10(t0)
         li      t0, MBP_CGEN_CTX(7)
-        lw      t1, 0x8(t0)
-        li      t2, 33
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-
-# Operation 22: CORR ONE CS_CTXB, 158 elements, P = 32
-        VCFG    CFG_A0, DESC0(72, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(32, 2)
-        VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0xab2f91
-        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
-        li      a0, 158
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0xab7
-        sw      t1, 0x2c(t0)
-
-# Operation 23: CORR BCAST CS_CTXB, 27 elements, P = 72
-        VCFG    CFG_A0, DESC0(529, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(72, 3)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0x8f0b53
-        VCFG    CFG_S0, DESC0(32, 2, LINEAR, 1)
-        li      a0, 27
-        li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0xeb27a2ab
-        sw      t1, 0x2c(t0)
-        li      t2, 34
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-
-# Operation 24: CORR BCAST CS_CTX, 73 elements, P = 72
-        VCFG    CFG_A0, DESC0(12, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(72, 1)
-        VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0x3f27bc
-        VCFG    CFG_S0, DESC0(32, 2, LINEAR, 1)
-        li      a0, 73
-        li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(3)
-        lw      t1, 0x24(t0)
-        li      t2, 25
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0x1cef150
-        sw      t1, 0x18(t0)
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x141176a
+        li      t1, 0xa137da
         sw      t1, 0x8(t0)
 
-# Operation 25: DESCR ONE CS_CTX, 154 elements, P = 12
-        VCFG    CFG_A0, DESC0(1177, 0, LINEAR, 2)
+# Operation 17: DESCR ONE CS_CTX, 55 elements, P = 12
+        VCFG    CFG_A0, DESC0(631, 0, LINEAR, 1)
         VCFG    CFG_POST, POST(12, 3)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0x65ed8a
-        VCFG    CFG_S0, DESC0(32, 2, LINEAR, 1)
-        li      a0, 154
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0x8aed7f
+        VCFG    CFG_S0, DESC0(2418, 3, LINEAR, 2)
+        li      a0, 55
         li      a1, 0x80000000
         VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0x8b744c
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0x1468e82
         sw      t1, 0x1c(t0)
-        li      t2, 32
+
+# Operation 18: CORR ONE CS_CTXB, 50 elements, P = 2
+        VCFG    CFG_A0, DESC0(2714, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(2, 2)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x6b9f2c
+        VCFG    CFG_S0, DESC0(2505, 2, LINEAR, 1)
+        li      a0, 50
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0xb
+        sw      t1, 0x2c(t0)
+        li      t2, 40
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0x233aac1a
+        li      t0, MBP_CGEN_CTX(0)
+        li      t1, 0xa5e
         sw      t1, 0x2c(t0)
 
-# Operation 26: CORR ONE CS_COMP, 284 elements, P = 4
-        VCFG    CFG_A0, DESC0(1592, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(4, 3)
+# Operation 19: DESCR ONE CS_CTX, 92 elements, P = 1
+        VCFG    CFG_A0, DESC0(2227, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(1, 1)
+        VCFG    CFG_CTXBASE, 5
+        VCFG    CFG_CODE, 0x85e2ad
+        VCFG    CFG_S0, DESC0(2528, 3, LINEAR, 4)
+        li      a0, 92
+        li      a1, 0x0
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0x6
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0x116d9e6
+        sw      t1, 0x14(t0)
+
+# Operation 20: CORR BCAST CS_COMP, 277 elements, P = 128
+        VCFG    CFG_A0, DESC0(3723, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(128, 1)
+        VCFG    CFG_CTXBASE, 6
+        VCFG    CFG_CODE, 0x62d0a2
+        VCFG    CFG_S0, DESC0(2705, 2, LINEAR, 4)
+        li      a0, 277
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
+
+# Operation 21: CORR TWO CS_COMP, 67 elements, P = 1
+        VCFG    CFG_A0, DESC0(633, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(1, 3)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x752b5c
+        VCFG    CFG_B0, DESC0(72, 1, LINEAR, 4)
+        VCFG    CFG_S0, DESC0(2896, 3, LINEAR, 1)
+        li      a0, 67
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
+
+# Operation 22: CORR ONE CS_CTX, 14 elements, P = 2
+        VCFG    CFG_A0, DESC0(2752, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(2, 3)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0xdbb489
+        VCFG    CFG_S0, DESC0(3025, 2, LINEAR, 1)
+        li      a0, 14
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0x1644000f
+        sw      t1, 0x20(t0)
+
+# Operation 23: DESCR ONE CS_CTX, 281 elements, P = 0
+        VCFG    CFG_A0, DESC0(1953, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(0, 1)
+        VCFG    CFG_CTXBASE, 5
+        VCFG    CFG_CODE, 0x7dfa74
+        VCFG    CFG_S0, DESC0(3081, 2, LINEAR, 2)
+        li      a0, 281
+        li      a1, 0x0
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0x363
+        sw      t1, 0x2c(t0)
+
+# Operation 24: CORR BCAST CS_CTXB, 174 elements, P = 128
+        VCFG    CFG_A0, DESC0(1335, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(128, 4)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0xd5541b
+        VCFG    CFG_S0, DESC0(3643, 2, LINEAR, 4)
+        li      a0, 174
+        li      a1, 0x0
+        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0xae6824
+        sw      t1, 0x10(t0)
+        WAIT_RETIRED 25
+
+# Operation 25: CORR TWO CS_CTXB, 155 elements, P = 1
+        VCFG    CFG_A0, DESC0(3873, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(1, 2)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x870283
+        VCFG    CFG_B0, DESC0(4005, 1, LINEAR, 3)
+        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
+        li      a0, 155
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(6)
+        lw      t1, 0x2c(t0)
+
+# Operation 26: DESCR ONE CS_COMP, 284 elements, P = 4
+        VCFG    CFG_A0, DESC0(3206, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(4, 4)
         VCFG    CFG_CTXBASE, 0
         VCFG    CFG_CODE, 0xa524b7
-        VCFG    CFG_S0, DESC0(186, 2, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
         li      a0, 284
         li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
+        VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
 
 # Operation 27: CORR BCAST CS_COMP, 245 elements, P = 128
-        VCFG    CFG_A0, DESC0(1839, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(128, 1)
+        VCFG    CFG_A0, DESC0(1183, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(128, 4)
         VCFG    CFG_CTXBASE, 5
         VCFG    CFG_CODE, 0x9c577
-        VCFG    CFG_S0, DESC0(754, 2, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(284, 3, LINEAR, 1)
         li      a0, 245
         li      a1, 0x0
         VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
 
 # Operation 28: DESCR ONE CS_COMP, 280 elements, P = 2
-        VCFG    CFG_A0, DESC0(755, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(2, 3)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0xf680a5
-        VCFG    CFG_S0, DESC0(818, 2, LINEAR, 1)
+        VCFG    CFG_A0, DESC0(3800, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(2, 2)
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0x285550
+        VCFG    CFG_S0, DESC0(348, 3, LINEAR, 1)
         li      a0, 280
-        li      a1, 0x0
+        li      a1, 0x80000000
         VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(5)
-        lw      t1, 0x10(t0)
-
-# Operation 29: CORR ONE CS_CTXB, 214 elements, P = 0
-        VCFG    CFG_A0, DESC0(2436, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(0, 0)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0xf1bc6a
-        li      a0, 214
-        li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(6)
-        li      t1, 0xba5730a7
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0x155e59e
+        sw      t1, 0x18(t0)
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0xa
         sw      t1, 0x2c(t0)
 
-# Operation 30: CORR ONE CS_CTXB, 67 elements, P = 2
-        VCFG    CFG_A0, DESC0(3667, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(2, 3)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x620312
-        VCFG    CFG_S0, DESC0(1098, 2, LINEAR, 1)
-        li      a0, 67
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
+# Operation 29: CORR ONE CS_CTX, 216 elements, P = 12
+        VCFG    CFG_A0, DESC0(1647, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(12, 3)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0xb17bfd
+        VCFG    CFG_S0, DESC0(628, 3, LINEAR, 4)
+        li      a0, 216
+        li      a1, 0x0
+        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(7)
+        lw      t1, 0x18(t0)
         li      t0, MBP_CGEN_CTX(4)
         li      t1, 0xf3c41c
         sw      t1, 0x24(t0)
         li      t0, MBP_CGEN_CTX(7)
         lw      t1, 0x14(t0)
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x1b86939
-        sw      t1, 0x28(t0)
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x1bd0218
-        sw      t1, 0x10(t0)
-        li      t2, 20
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
 
-# Operation 31: DESCR ONE CS_CTX, 103 elements, P = 12
-        VCFG    CFG_A0, DESC0(2612, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(12, 4)
+# Operation 30: DESCR ONE CS_COMP, 243 elements, P = 4
+        VCFG    CFG_A0, DESC0(2521, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(4, 1)
         VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0xcada1f
-        VCFG    CFG_S0, DESC0(1362, 2, LINEAR, 1)
-        li      a0, 103
-        li      a1, 0x80000000
-        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0x0
-        sw      t1, 0x30(t0)
-        li      t0, MBP_CGEN_CTX(3)
-        li      t1, 0xc56c793f
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0x1d42862
-        sw      t1, 0x1c(t0)
-        li      t2, 6
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
+        VCFG    CFG_CODE, 0x191d95
+        VCFG    CFG_S0, DESC0(1204, 3, LINEAR, 1)
+        li      a0, 243
+        li      a1, 0x0
+        VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
 
-# Operation 32: CORR ONE CS_CTX, 291 elements, P = 8
-        VCFG    CFG_A0, DESC0(1860, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(8, 1)
+# Operation 31: DESCR ONE CS_CTXB, 31 elements, P = 12
+        VCFG    CFG_A0, DESC0(2808, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(12, 3)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0x6b5aa6
+        VCFG    CFG_S0, DESC0(1447, 3, LINEAR, 2)
+        li      a0, 31
+        li      a1, 0x80000000
+        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
+
+# Operation 32: CORR BCAST CS_CTX, 110 elements, P = 64
+        VCFG    CFG_A0, DESC0(531, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(64, 4)
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0xea1431
+        VCFG    CFG_S0, DESC0(1509, 3, LINEAR, 4)
+        li      a0, 110
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
+
+# Operation 33: CORR ONE CS_CTX, 291 elements, P = 8
+        VCFG    CFG_A0, DESC0(1662, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(8, 4)
         VCFG    CFG_CTXBASE, 5
         VCFG    CFG_CODE, 0x9760ef
-        VCFG    CFG_S0, DESC0(1465, 2, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(1669, 3, LINEAR, 1)
         li      a0, 291
         li      a1, 0x80000000
         VALU    OP_CORR, LM_ONE + CS_CTX + CLR
@@ -909,46 +862,42 @@ main:
 1:      addi    t2, t2, -1
         bnez    t2, 1b
 
-# Operation 33: CORR ONE CS_COMP, 280 elements, P = 0
-        VCFG    CFG_A0, DESC0(3172, 0, LINEAR, 1)
+# Operation 34: CORR ONE CS_COMP, 280 elements, P = 0
+        VCFG    CFG_A0, DESC0(3527, 0, LINEAR, 1)
         VCFG    CFG_POST, POST(0, 3)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0x3b3e16
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0x83c216
         li      a0, 280
         li      a1, 0x80000000
         VALU    OP_CORR, LM_ONE + CS_COMP + CLR
-        WAIT_RETIRED 34
+        WAIT_RETIRED 35
 
-# Operation 34: CORR TWO CS_COMP, 254 elements, P = 1
-        VCFG    CFG_A0, DESC0(3769, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(1, 1)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0x656ee
-        VCFG    CFG_B0, DESC0(240, 1, LINEAR, 4)
-        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
+# Operation 35: CORR TWO CS_COMP, 254 elements, P = 1
+        VCFG    CFG_A0, DESC0(1811, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(1, 2)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0x784ec
+        VCFG    CFG_B0, DESC0(3920, 1, LINEAR, 4)
+        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 4)
         li      a0, 254
-        li      a1, 0x80000000
+        li      a1, 0x0
         VALU    OP_CORR, LM_TWO + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0x8
+        sw      t1, 0x2c(t0)
+        li      t2, 10
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
 
-# Operation 35: DESCR ONE CS_CTX, 107 elements, P = 12
-        VCFG    CFG_A0, DESC0(397, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(12, 4)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0xa5780f
-        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
-        li      a0, 107
+# Operation 36: CORR ONE CS_COMP, 287 elements, P = 1
+        VCFG    CFG_A0, DESC0(3583, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(1, 1)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0x4f7f18
+        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
+        li      a0, 287
         li      a1, 0x80000000
-        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
-
-# Operation 36: CORR BCAST CS_CTX, 71 elements, P = 72
-        VCFG    CFG_A0, DESC0(1148, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(72, 0)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0x82efb5
-        VCFG    CFG_S0, DESC0(107, 3, LINEAR, 1)
-        li      a0, 71
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
+        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
         li      t0, MBP_CGEN_CTX(0)
         lw      t1, 0x14(t0)
         li      t0, MBP_CGEN_CTX(1)
@@ -958,11 +907,11 @@ main:
         lw      t1, 0x10(t0)
 
 # Operation 37: CORR ONE CS_CTX, 176 elements, P = 16
-        VCFG    CFG_A0, DESC0(67, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(16, 2)
+        VCFG    CFG_A0, DESC0(2862, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(16, 4)
         VCFG    CFG_CTXBASE, 0
         VCFG    CFG_CODE, 0xdcb649
-        VCFG    CFG_S0, DESC0(107, 3, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(2296, 2, LINEAR, 1)
         li      a0, 176
         li      a1, 0x0
         VALU    OP_CORR, LM_ONE + CS_CTX + CLR
@@ -986,41 +935,38 @@ main:
         sw      t1, 0x2c(t0)
 
 # Operation 38: CORR ONE CS_CTX, 283 elements, P = 4
-        VCFG    CFG_A0, DESC0(51, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(4, 3)
-        VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0x800d19
-        VCFG    CFG_S0, DESC0(195, 3, LINEAR, 1)
+        VCFG    CFG_A0, DESC0(3320, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(4, 0)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x94fe3f
+        VCFG    CFG_S0, DESC0(2384, 2, LINEAR, 1)
         li      a0, 283
-        li      a1, 0x80000000
+        li      a1, 0x0
         VALU    OP_CORR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(3)
-        li      t1, 0xff0ce647
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(6)
-        li      t1, 0x4f40f7
-        sw      t1, 0x8(t0)
-        li      t0, MBP_CGEN_CTX(7)
-        lw      t1, 0x0(t0)
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x1e45cde
-        sw      t1, 0x1c(t0)
 
-# Operation 39: CORR BCAST CS_CTXB, 85 elements, P = 72
-        VCFG    CFG_A0, DESC0(1047, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(72, 2)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0x5e57a
-        VCFG    CFG_S0, DESC0(755, 3, LINEAR, 1)
-        li      a0, 85
-        li      a1, 0x80000000
+# Operation 39: CORR BCAST CS_CTXB, 220 elements, P = 64
+        VCFG    CFG_A0, DESC0(1061, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(64, 3)
+        VCFG    CFG_CTXBASE, 5
+        VCFG    CFG_CODE, 0xd840e
+        VCFG    CFG_S0, DESC0(2944, 2, LINEAR, 4)
+        li      a0, 220
+        li      a1, 0x0
         VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x142aa49
-        sw      t1, 0x24(t0)
-        li      t2, 29
+        li      t0, MBP_CGEN_CTX(7)
+        lw      t1, 0x24(t0)
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0xfda3ff5f
+        sw      t1, 0x2c(t0)
+        li      t2, 23
 1:      addi    t2, t2, -1
         bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0x2fe9f945
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0x1f63276
+        sw      t1, 0x10(t0)
 
         WAIT_RETIRED 40
         li      s1, 0

@@ -312,10 +312,10 @@ main:
         sw      t1, 0x30(t0)
 
 # Operation 0: CORR BCAST CS_CTX, 175 elements, P = 72
-        VCFG    CFG_A0, DESC0(1133, 0, LINEAR, 1)
+        VCFG    CFG_A0, DESC0(3094, 0, LINEAR, 1)
         VCFG    CFG_POST, POST(72, 3)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0x75dd67
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0xdeb135
         VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
         li      a0, 175
         li      a1, 0x80000000
@@ -336,10 +336,10 @@ main:
         sw      t1, 0x2c(t0)
 
 # Operation 1: CORR TWO CS_COMP, 144 elements, P = 32
-        VCFG    CFG_A0, DESC0(496, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(32, 0)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x40498c
+        VCFG    CFG_A0, DESC0(174, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(32, 2)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0xa0c299
         VCFG    CFG_B0, DESC0(3738, 1, LINEAR, 1)
         VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
         li      a0, 144
@@ -361,48 +361,46 @@ main:
         bnez    t2, 1b
 
 # Operation 2: DESCR ONE CS_CTXB, 51 elements, P = 1
-        VCFG    CFG_A0, DESC0(2637, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(1, 2)
-        VCFG    CFG_CTXBASE, 3
-        VCFG    CFG_CODE, 0x703cff
-        VCFG    CFG_S0, DESC0(64, 3, LINEAR, 1)
+        VCFG    CFG_A0, DESC0(2734, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(1, 1)
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0xcf4cc2
+        VCFG    CFG_S0, DESC0(64, 3, LINEAR, 2)
         li      a0, 51
         li      a1, 0x0
         VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
 
 # Operation 3: CORR BCAST CS_CTX, 293 elements, P = 72
-        VCFG    CFG_A0, DESC0(1843, 0, LINEAR, 1)
+        VCFG    CFG_A0, DESC0(990, 0, LINEAR, 1)
         VCFG    CFG_POST, POST(72, 0)
-        VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0x8795ad
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0x50ad12
         VCFG    CFG_S0, DESC0(96, 2, LINEAR, 1)
         li      a0, 293
         li      a1, 0x0
         VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        lw      t1, 0x14(t0)
-        li      t0, MBP_CGEN_CTX(1)
-        lw      t1, 0x14(t0)
+        li      t0, MBP_CGEN_CTX(5)
+        lw      t1, 0x28(t0)
+        li      t2, 40
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0x957989
+        sw      t1, 0x18(t0)
 
-# Operation 4: CORR BCAST CS_CTXB, 239 elements, P = 72
-        VCFG    CFG_A0, DESC0(3415, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(72, 2)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0x917e39
-        VCFG    CFG_S0, DESC0(115, 3, LINEAR, 1)
-        li      a0, 239
+# Operation 4: CORR TWO CS_CTXB, 215 elements, P = 8
+        VCFG    CFG_A0, DESC0(291, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(8, 3)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x331716
+        VCFG    CFG_B0, DESC0(38, 1, LINEAR, 2)
+        VCFG    CFG_S0, DESC0(166, 3, LINEAR, 4)
+        li      a0, 215
         li      a1, 0x80000000
-        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
-
-# Operation 5: CORR ONE CS_CTX, 4 elements, P = 32
-        VCFG    CFG_A0, DESC0(3558, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(32, 4)
-        VCFG    CFG_CTXBASE, 3
-        VCFG    CFG_CODE, 0x84600
-        VCFG    CFG_S0, DESC0(267, 3, LINEAR, 1)
-        li      a0, 4
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
+        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0x3
+        sw      t1, 0x30(t0)
         li      t0, MBP_CGEN_CTX(4)
         li      t1, 0x1b91a9b
         sw      t1, 0xc(t0)
@@ -417,80 +415,72 @@ main:
         bnez    t2, 1b
         li      t0, MBP_CGEN_CTX(3)
         lw      t1, 0x18(t0)
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x4f4
-        sw      t1, 0x4(t0)
-        WAIT_RETIRED 6
 
-# Operation 6: CORR TWO CS_CTX, 315 elements, P = 1
-        VCFG    CFG_A0, DESC0(1027, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(1, 2)
-        VCFG    CFG_CTXBASE, 7
-        VCFG    CFG_CODE, 0xcfc1d5
-        VCFG    CFG_B0, DESC0(502, 1, LINEAR, 1)
-        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
-        li      a0, 315
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(3)
-        li      t1, 0x2
-        sw      t1, 0x2c(t0)
-        li      t2, 18
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-
-# Operation 7: CORR ONE CS_CTX, 251 elements, P = 16
-        VCFG    CFG_A0, DESC0(2223, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(16, 1)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0x9e3b16
-        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
-        li      a0, 251
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
-
-# Operation 8: CORR ONE CS_CTX, 66 elements, P = 0
-        VCFG    CFG_A0, DESC0(408, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(0, 0)
-        VCFG    CFG_CTXBASE, 7
-        VCFG    CFG_CODE, 0xf98573
-        li      a0, 66
+# Operation 5: DESCR ONE CS_COMP, 63 elements, P = 2
+        VCFG    CFG_A0, DESC0(1958, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(2, 0)
+        VCFG    CFG_CTXBASE, 6
+        VCFG    CFG_CODE, 0xda192
+        VCFG    CFG_S0, DESC0(288, 2, LINEAR, 2)
+        li      a0, 63
         li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
-
-# Operation 9: CORR TWO CS_CTXB, 82 elements, P = 12
-        VCFG    CFG_A0, DESC0(2877, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(12, 3)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0x962c47
-        VCFG    CFG_B0, DESC0(2491, 1, LINEAR, 1)
-        VCFG    CFG_S0, DESC0(120, 2, LINEAR, 1)
-        li      a0, 82
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(3)
-        lw      t1, 0x18(t0)
-        li      t2, 36
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
+        VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0x7a299d74
+        sw      t1, 0x2c(t0)
         li      t0, MBP_CGEN_CTX(0)
-        lw      t1, 0x18(t0)
+        li      t1, 0x3e93c1
+        sw      t1, 0xc(t0)
 
-# Operation 10: CORR ONE CS_CTXB, 237 elements, P = 16
-        VCFG    CFG_A0, DESC0(355, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(16, 4)
+# Operation 6: CORR ONE CS_CTX, 142 elements, P = 2
+        VCFG    CFG_A0, DESC0(3993, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(2, 4)
         VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0xd95a7
-        VCFG    CFG_S0, DESC0(216, 2, LINEAR, 1)
-        li      a0, 237
+        VCFG    CFG_CODE, 0xcc855
+        VCFG    CFG_S0, DESC0(414, 2, LINEAR, 1)
+        li      a0, 142
         li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0x9
-        sw      t1, 0x30(t0)
-        li      t2, 35
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
+        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0xf2100d8
+        sw      t1, 0x20(t0)
+
+# Operation 7: CORR ONE CS_CTX, 25 elements, P = 1
+        VCFG    CFG_A0, DESC0(3955, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(1, 0)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0x83f18d
+        VCFG    CFG_S0, DESC0(982, 2, LINEAR, 1)
+        li      a0, 25
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0x62c
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0x1f9de1e
+        sw      t1, 0xc(t0)
+
+# Operation 8: DESCR ONE CS_COMP, 3 elements, P = 16
+        VCFG    CFG_A0, DESC0(1462, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(16, 0)
+        VCFG    CFG_CTXBASE, 5
+        VCFG    CFG_CODE, 0x75f828
+        VCFG    CFG_S0, DESC0(1182, 2, LINEAR, 1)
+        li      a0, 3
+        li      a1, 0x80000000
+        VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
+
+# Operation 9: CORR TWO CS_CTX, 192 elements, P = 32
+        VCFG    CFG_A0, DESC0(3444, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(32, 3)
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0x496be
+        VCFG    CFG_B0, DESC0(2007, 1, LINEAR, -1)
+        VCFG    CFG_S0, DESC0(1185, 2, LINEAR, 2)
+        li      a0, 192
+        li      a1, 0x0
+        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
         li      t0, MBP_CGEN_CTX(4)
         li      t1, 0x16d
         sw      t1, 0x4(t0)
@@ -500,37 +490,35 @@ main:
         li      t0, MBP_CGEN_CTX(5)
         li      t1, 0x3e80194
         sw      t1, 0x20(t0)
-
-# Operation 11: DESCR ONE CS_COMP, 273 elements, P = 16
-        VCFG    CFG_A0, DESC0(889, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(16, 2)
-        VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0xcfc661
-        VCFG    CFG_S0, DESC0(328, 2, LINEAR, 1)
-        li      a0, 273
-        li      a1, 0x0
-        VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0xb5
-        sw      t1, 0x2c(t0)
         li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0x5bba05
-        sw      t1, 0x18(t0)
-        li      t0, MBP_CGEN_CTX(5)
-        lw      t1, 0x4(t0)
-        li      t2, 8
+        lw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0xa
+        sw      t1, 0x30(t0)
+        li      t2, 38
 1:      addi    t2, t2, -1
         bnez    t2, 1b
 
-# Operation 12: CORR BCAST CS_CTXB, 298 elements, P = 72
-        VCFG    CFG_A0, DESC0(727, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(72, 0)
+# Operation 10: CORR TWO CS_CTX, 122 elements, P = 16
+        VCFG    CFG_A0, DESC0(813, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(16, 3)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0xd1c73e
+        VCFG    CFG_B0, DESC0(192, 1, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(1377, 2, LINEAR, 1)
+        li      a0, 122
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
+
+# Operation 11: DESCR ONE CS_CTX, 248 elements, P = 8
+        VCFG    CFG_A0, DESC0(727, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(8, 0)
         VCFG    CFG_CTXBASE, 3
         VCFG    CFG_CODE, 0x1b538e
-        VCFG    CFG_S0, DESC0(601, 2, LINEAR, 1)
-        li      a0, 298
+        VCFG    CFG_S0, DESC0(1489, 2, LINEAR, 2)
+        li      a0, 248
         li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
         li      t0, MBP_CGEN_CTX(0)
         li      t1, 0x5c604c
         sw      t1, 0x24(t0)
@@ -545,280 +533,246 @@ main:
         li      t0, MBP_CGEN_CTX(6)
         lw      t1, 0x18(t0)
 
-# Operation 13: CORR TWO CS_COMP, 84 elements, P = 16
-        VCFG    CFG_A0, DESC0(3962, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(16, 1)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0xe5bc17
-        VCFG    CFG_B0, DESC0(1223, 1, LINEAR, 4)
-        VCFG    CFG_S0, DESC0(801, 2, LINEAR, 1)
+# Operation 12: CORR TWO CS_COMP, 84 elements, P = 16
+        VCFG    CFG_A0, DESC0(1279, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(16, 3)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x299f10
+        VCFG    CFG_B0, DESC0(785, 1, LINEAR, 4)
+        VCFG    CFG_S0, DESC0(1830, 3, LINEAR, 4)
         li      a0, 84
-        li      a1, 0x0
+        li      a1, 0x80000000
         VALU    OP_CORR, LM_TWO + CS_COMP + CLR
-
-# Operation 14: CORR TWO CS_COMP, 266 elements, P = 32
-        VCFG    CFG_A0, DESC0(1524, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(32, 1)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0xc08680
-        VCFG    CFG_B0, DESC0(1631, 1, LINEAR, 3)
-        VCFG    CFG_S0, DESC0(881, 2, LINEAR, 1)
-        li      a0, 266
-        li      a1, 0x0
-        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(5)
-        lw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0x45c71e
+        sw      t1, 0x8(t0)
+        li      t2, 13
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0x1de9cb0
+        sw      t1, 0x14(t0)
+        li      t2, 35
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
         li      t0, MBP_CGEN_CTX(4)
         li      t1, 0x130c155
         sw      t1, 0x18(t0)
-        li      t0, MBP_CGEN_CTX(4)
+
+# Operation 13: CORR TWO CS_CTX, 159 elements, P = 0
+        VCFG    CFG_A0, DESC0(3135, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(0, 1)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x91e43d
+        VCFG    CFG_B0, DESC0(2952, 1, LINEAR, 1)
+        li      a0, 159
+        li      a1, 0x0
+        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(7)
+        lw      t1, 0x8(t0)
+        li      t0, MBP_CGEN_CTX(7)
+        lw      t1, 0xc(t0)
+
+# Operation 14: CORR BCAST CS_COMP, 16 elements, P = 72
+        VCFG    CFG_A0, DESC0(3278, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(72, 0)
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0xe93045
+        VCFG    CFG_S0, DESC0(1985, 2, LINEAR, 1)
+        li      a0, 16
+        li      a1, 0x0
+        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(1)
         lw      t1, 0x10(t0)
-        li      t2, 31
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(6)
-        li      t1, 0x5c47c906
-        sw      t1, 0x2c(t0)
-        li      t2, 31
+        li      t2, 13
 1:      addi    t2, t2, -1
         bnez    t2, 1b
 
-# Operation 15: CORR ONE CS_CTXB, 247 elements, P = 4
-        VCFG    CFG_A0, DESC0(227, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(4, 3)
-        VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0xdb4d58
-        VCFG    CFG_S0, DESC0(1009, 2, LINEAR, 1)
-        li      a0, 247
+# Operation 15: CORR ONE CS_CTX, 320 elements, P = 0
+        VCFG    CFG_A0, DESC0(368, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(0, 2)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x6c5d14
+        li      a0, 320
+        li      a1, 0x0
+        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
+
+# Operation 16: DESCR ONE CS_CTXB, 151 elements, P = 0
+        VCFG    CFG_A0, DESC0(2757, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(0, 0)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0x55b594
+        VCFG    CFG_S0, DESC0(1985, 2, LINEAR, 4)
+        li      a0, 151
         li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
+        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0x149e225
+        sw      t1, 0xc(t0)
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0x1c4300a3
+        sw      t1, 0x20(t0)
+        li      t2, 28
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0x31801d1
+        sw      t1, 0x20(t0)
 
-# Operation 16: CORR ONE CS_CTX, 37 elements, P = 4
-        VCFG    CFG_A0, DESC0(2082, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(4, 1)
-        VCFG    CFG_CTXBASE, 3
-        VCFG    CFG_CODE, 0xc69ae2
-        VCFG    CFG_S0, DESC0(1497, 2, LINEAR, 1)
+# Operation 17: CORR BCAST CS_CTXB, 232 elements, P = 72
+        VCFG    CFG_A0, DESC0(877, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(72, 2)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0xaab8cd
+        VCFG    CFG_S0, DESC0(2150, 3, LINEAR, 2)
+        li      a0, 232
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0xadb
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0x10
+        sw      t1, 0x30(t0)
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0x2431c216
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0x5fb1bd
+        sw      t1, 0x28(t0)
+
+# Operation 18: CORR ONE CS_COMP, 37 elements, P = 1
+        VCFG    CFG_A0, DESC0(3210, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(1, 2)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0x440e7c
+        VCFG    CFG_S0, DESC0(2438, 3, LINEAR, 1)
         li      a0, 37
         li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x1b799d6
-        sw      t1, 0x28(t0)
+        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(0)
+        lw      t1, 0x0(t0)
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0x5aa6e949
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0x12
+        sw      t1, 0x4(t0)
+        li      t2, 7
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+
+# Operation 19: CORR BCAST CS_COMP, 59 elements, P = 64
+        VCFG    CFG_A0, DESC0(3413, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(64, 3)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x9787d3
+        VCFG    CFG_S0, DESC0(2589, 2, LINEAR, 1)
+        li      a0, 59
+        li      a1, 0x0
+        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0x1230128
+        sw      t1, 0x8(t0)
         li      t2, 17
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-
-# Operation 17: DESCR ONE CS_CTX, 162 elements, P = 2
-        VCFG    CFG_A0, DESC0(745, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(2, 0)
-        VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0x17b768
-        VCFG    CFG_S0, DESC0(1569, 2, LINEAR, 1)
-        li      a0, 162
-        li      a1, 0x80000000
-        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x177db28
-        sw      t1, 0x24(t0)
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x6fa
-        sw      t1, 0x2c(t0)
-
-# Operation 18: DESCR ONE CS_COMP, 301 elements, P = 32
-        VCFG    CFG_A0, DESC0(1027, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(32, 4)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x1e825d
-        VCFG    CFG_S0, DESC0(1731, 2, LINEAR, 1)
-        li      a0, 301
-        li      a1, 0x80000000
-        VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
-
-# Operation 19: CORR ONE CS_CTXB, 272 elements, P = 8
-        VCFG    CFG_A0, DESC0(3065, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(8, 2)
-        VCFG    CFG_CTXBASE, 7
-        VCFG    CFG_CODE, 0x4ba81e
-        VCFG    CFG_S0, DESC0(2032, 2, LINEAR, 1)
-        li      a0, 272
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(5)
+        lw      t1, 0x0(t0)
+        li      t0, MBP_CGEN_CTX(7)
+        lw      t1, 0x18(t0)
         WAIT_RETIRED 20
 
-# Operation 20: CORR TWO CS_COMP, 291 elements, P = 1
-        VCFG    CFG_A0, DESC0(4045, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(1, 4)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0xf3ce8
-        VCFG    CFG_B0, DESC0(2411, 1, LINEAR, 4)
-        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
-        li      a0, 291
-        li      a1, 0x0
-        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0xe891da
-        sw      t1, 0x28(t0)
-        li      t2, 36
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-
-# Operation 21: DESCR ONE CS_CTXB, 307 elements, P = 16
-        VCFG    CFG_A0, DESC0(2462, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(16, 1)
-        VCFG    CFG_CTXBASE, 7
-        VCFG    CFG_CODE, 0x7b7cc3
-        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
-        li      a0, 307
-        li      a1, 0x80000000
-        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0xc
-        sw      t1, 0x2c(t0)
-
-# Operation 22: CORR TWO CS_CTXB, 53 elements, P = 8
-        VCFG    CFG_A0, DESC0(3140, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(8, 0)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0xac7c6
-        VCFG    CFG_B0, DESC0(3921, 1, LINEAR, 1)
-        VCFG    CFG_S0, DESC0(307, 3, LINEAR, 1)
-        li      a0, 53
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(5)
-        lw      t1, 0x18(t0)
-
-# Operation 23: CORR ONE CS_CTXB, 256 elements, P = 1
-        VCFG    CFG_A0, DESC0(2215, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(1, 4)
-        VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0xae7597
-        VCFG    CFG_S0, DESC0(403, 3, LINEAR, 1)
+# Operation 20: CORR TWO CS_COMP, 256 elements, P = 8
+        VCFG    CFG_A0, DESC0(247, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(8, 4)
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0xba11d1
+        VCFG    CFG_B0, DESC0(19, 1, LINEAR, -1)
+        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 4)
         li      a0, 256
         li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0x9
+        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0x75e58532
         sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(6)
-        lw      t1, 0x2c(t0)
-        li      t2, 39
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(2)
-        lw      t1, 0x30(t0)
         li      t2, 34
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x1bcb506
-        sw      t1, 0xc(t0)
-        li      t2, 19
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
 
-# Operation 24: DESCR ONE CS_CTXB, 210 elements, P = 16
-        VCFG    CFG_A0, DESC0(2536, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(16, 3)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0xe54cba
-        VCFG    CFG_S0, DESC0(2451, 3, LINEAR, 1)
-        li      a0, 210
-        li      a1, 0x80000000
-        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
-
-# Operation 25: CORR BCAST CS_COMP, 3 elements, P = 64
-        VCFG    CFG_A0, DESC0(1915, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(64, 3)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0x860d40
-        VCFG    CFG_S0, DESC0(2661, 3, LINEAR, 1)
-        li      a0, 3
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(3)
-        lw      t1, 0xc(t0)
-        li      t2, 33
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-
-# Operation 26: CORR TWO CS_CTX, 291 elements, P = 8
-        VCFG    CFG_A0, DESC0(1250, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(8, 1)
+# Operation 21: DESCR ONE CS_COMP, 229 elements, P = 1
+        VCFG    CFG_A0, DESC0(1250, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(1, 1)
         VCFG    CFG_CTXBASE, 7
         VCFG    CFG_CODE, 0xcad921
-        VCFG    CFG_B0, DESC0(726, 1, LINEAR, 4)
-        VCFG    CFG_S0, DESC0(2661, 3, LINEAR, 1)
-        li      a0, 291
+        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 2)
+        li      a0, 229
         li      a1, 0x0
-        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
+        VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(0)
+        li      t1, 0x3bc10191
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0xa56fa8
+        sw      t1, 0x14(t0)
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0x29393b
+        sw      t1, 0x8(t0)
+        li      t0, MBP_CGEN_CTX(0)
+        lw      t1, 0x2c(t0)
 
-# Operation 27: CORR ONE CS_COMP, 41 elements, P = 32
-        VCFG    CFG_A0, DESC0(154, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(32, 2)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x540e90
-        VCFG    CFG_S0, DESC0(3237, 3, LINEAR, 1)
-        li      a0, 41
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(1)
-        lw      t1, 0x24(t0)
-
-# Operation 28: DESCR ONE CS_CTX, 177 elements, P = 4
-        VCFG    CFG_A0, DESC0(1638, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(4, 3)
-        VCFG    CFG_CTXBASE, 3
-        VCFG    CFG_CODE, 0x7c2913
-        VCFG    CFG_S0, DESC0(3245, 3, LINEAR, 1)
-        li      a0, 177
-        li      a1, 0x80000000
-        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
-        WAIT_RETIRED 29
-
-# Operation 29: CORR TWO CS_CTX, 104 elements, P = 2
-        VCFG    CFG_A0, DESC0(4072, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(2, 3)
+# Operation 22: CORR ONE CS_CTX, 104 elements, P = 16
+        VCFG    CFG_A0, DESC0(3973, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(16, 2)
         VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0x899562
-        VCFG    CFG_B0, DESC0(3457, 1, LINEAR, 2)
-        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
+        VCFG    CFG_CODE, 0xc9717e
+        VCFG    CFG_S0, DESC0(458, 3, LINEAR, 1)
         li      a0, 104
         li      a1, 0x0
-        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
+        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(1)
+        lw      t1, 0x2c(t0)
+        li      t2, 32
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0x6ad01b4
+        sw      t1, 0x20(t0)
         li      t0, MBP_CGEN_CTX(4)
         li      t1, 0xc1d
         sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(7)
-        li      t1, 0xb
-        sw      t1, 0x2c(t0)
-        li      t2, 24
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(7)
-        li      t1, 0xcdb9f0
-        sw      t1, 0x24(t0)
-        li      t2, 1
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
 
-# Operation 30: CORR TWO CS_CTXB, 75 elements, P = 32
-        VCFG    CFG_A0, DESC0(1599, 0, LINEAR, 3)
+# Operation 23: CORR TWO CS_CTX, 133 elements, P = 12
+        VCFG    CFG_A0, DESC0(3667, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(12, 4)
+        VCFG    CFG_CTXBASE, 5
+        VCFG    CFG_CODE, 0x98b288
+        VCFG    CFG_B0, DESC0(3291, 1, LINEAR, -1)
+        VCFG    CFG_S0, DESC0(506, 3, LINEAR, 2)
+        li      a0, 133
+        li      a1, 0x0
+        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
+
+# Operation 24: CORR TWO CS_CTXB, 75 elements, P = 32
+        VCFG    CFG_A0, DESC0(1303, 0, LINEAR, 3)
         VCFG    CFG_POST, POST(32, 1)
-        VCFG    CFG_CTXBASE, 3
-        VCFG    CFG_CODE, 0x5b0ac
-        VCFG    CFG_B0, DESC0(1398, 1, LINEAR, 3)
-        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0x2bb72f
+        VCFG    CFG_B0, DESC0(3307, 1, LINEAR, 3)
+        VCFG    CFG_S0, DESC0(858, 3, LINEAR, 1)
         li      a0, 75
-        li      a1, 0x80000000
+        li      a1, 0x0
         VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x385b02
-        sw      t1, 0x8(t0)
-        li      t0, MBP_CGEN_CTX(7)
-        li      t1, 0x2e56
-        sw      t1, 0x0(t0)
+
+# Operation 25: DESCR ONE CS_COMP, 88 elements, P = 32
+        VCFG    CFG_A0, DESC0(489, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(32, 0)
+        VCFG    CFG_CTXBASE, 6
+        VCFG    CFG_CODE, 0x72b1a2
+        VCFG    CFG_S0, DESC0(890, 3, LINEAR, 1)
+        li      a0, 88
+        li      a1, 0x80000000
+        VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
         li      t0, MBP_CGEN_CTX(0)
         lw      t1, 0x0(t0)
         li      t2, 3
@@ -830,86 +784,83 @@ main:
         li      t2, 31
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-
-# Operation 31: DESCR ONE CS_CTXB, 320 elements, P = 1
-        VCFG    CFG_A0, DESC0(1015, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(1, 4)
-        VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0xceb5c8
-        VCFG    CFG_S0, DESC0(32, 2, LINEAR, 1)
-        li      a0, 320
-        li      a1, 0x80000000
-        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(7)
-        lw      t1, 0x10(t0)
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0xa10
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0x1dbbf8b7
         sw      t1, 0x2c(t0)
 
-# Operation 32: CORR ONE CS_COMP, 224 elements, P = 1
-        VCFG    CFG_A0, DESC0(29, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(1, 0)
-        VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0xae4b09
-        VCFG    CFG_S0, DESC0(352, 2, LINEAR, 1)
-        li      a0, 224
-        li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
-
-# Operation 33: DESCR ONE CS_CTX, 248 elements, P = 0
-        VCFG    CFG_A0, DESC0(2713, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(0, 1)
-        VCFG    CFG_CTXBASE, 7
-        VCFG    CFG_CODE, 0x570921
-        VCFG    CFG_S0, DESC0(832, 3, LINEAR, 1)
-        li      a0, 248
+# Operation 26: DESCR ONE CS_CTX, 150 elements, P = 8
+        VCFG    CFG_A0, DESC0(2462, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(8, 3)
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0x8fa5b7
+        VCFG    CFG_S0, DESC0(978, 3, LINEAR, 4)
+        li      a0, 150
         li      a1, 0x80000000
         VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
+
+# Operation 27: CORR BCAST CS_CTXB, 164 elements, P = 64
+        VCFG    CFG_A0, DESC0(732, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(64, 4)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0x1ad361
+        VCFG    CFG_S0, DESC0(1578, 3, LINEAR, 4)
+        li      a0, 164
+        li      a1, 0x0
+        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
+
+# Operation 28: DESCR ONE CS_COMP, 20 elements, P = 32
+        VCFG    CFG_A0, DESC0(2713, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(32, 1)
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0x570921
+        VCFG    CFG_S0, DESC0(1962, 3, LINEAR, 1)
+        li      a0, 20
+        li      a1, 0x80000000
+        VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
         li      t0, MBP_CGEN_CTX(0)
         li      t1, 0x14353e7
         sw      t1, 0x24(t0)
         li      t0, MBP_CGEN_CTX(1)
         lw      t1, 0x8(t0)
 
-# Operation 34: DESCR ONE CS_CTXB, 282 elements, P = 12
-        VCFG    CFG_A0, DESC0(3299, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(12, 1)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0xd5eda2
-        VCFG    CFG_S0, DESC0(1080, 3, LINEAR, 1)
+# Operation 29: DESCR ONE CS_CTXB, 282 elements, P = 12
+        VCFG    CFG_A0, DESC0(1430, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(12, 3)
+        VCFG    CFG_CTXBASE, 5
+        VCFG    CFG_CODE, 0xec6ab2
+        VCFG    CFG_S0, DESC0(1982, 3, LINEAR, 4)
         li      a0, 282
-        li      a1, 0x80000000
-        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(5)
-        lw      t1, 0x1c(t0)
-        li      t2, 31
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-
-# Operation 35: CORR ONE CS_COMP, 312 elements, P = 16
-        VCFG    CFG_A0, DESC0(350, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(16, 1)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0xb5f041
-        VCFG    CFG_S0, DESC0(1362, 3, LINEAR, 1)
-        li      a0, 312
         li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(1)
-        lw      t1, 0x28(t0)
+        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0x18f160e
+        sw      t1, 0x1c(t0)
         li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0xe7301fc
+        li      t1, 0x8
         sw      t1, 0x2c(t0)
+
+# Operation 30: CORR BCAST CS_COMP, 200 elements, P = 72
+        VCFG    CFG_A0, DESC0(1406, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(72, 0)
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0x178d0e
+        VCFG    CFG_S0, DESC0(2048, 2, LINEAR, 1)
+        li      a0, 200
+        li      a1, 0x0
+        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0x1ce603
+        sw      t1, 0x28(t0)
         li      t0, MBP_CGEN_CTX(0)
         li      t1, 0x10
         sw      t1, 0x30(t0)
 
-# Operation 36: DESCR ONE CS_CTXB, 55 elements, P = 12
-        VCFG    CFG_A0, DESC0(2550, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(12, 0)
-        VCFG    CFG_CTXBASE, 7
-        VCFG    CFG_CODE, 0x14b525
-        VCFG    CFG_S0, DESC0(1514, 3, LINEAR, 1)
+# Operation 31: DESCR ONE CS_CTXB, 55 elements, P = 12
+        VCFG    CFG_A0, DESC0(902, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(12, 3)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0xd269ff
+        VCFG    CFG_S0, DESC0(2168, 2, LINEAR, 2)
         li      a0, 55
         li      a1, 0x0
         VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
@@ -919,18 +870,18 @@ main:
 1:      addi    t2, t2, -1
         bnez    t2, 1b
 
-# Operation 37: DESCR ONE CS_CTXB, 108 elements, P = 4
-        VCFG    CFG_A0, DESC0(3437, 0, LINEAR, -1)
+# Operation 32: DESCR ONE CS_CTXB, 108 elements, P = 4
+        VCFG    CFG_A0, DESC0(2612, 0, LINEAR, -1)
         VCFG    CFG_POST, POST(4, 4)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0xc9e463
-        VCFG    CFG_S0, DESC0(1569, 3, LINEAR, 1)
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0x77ad16
+        VCFG    CFG_S0, DESC0(2278, 2, LINEAR, 4)
         li      a0, 108
         li      a1, 0x0
         VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x19
-        sw      t1, 0x0(t0)
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0x9
+        sw      t1, 0x2c(t0)
         li      t2, 7
 1:      addi    t2, t2, -1
         bnez    t2, 1b
@@ -945,45 +896,128 @@ main:
         li      t2, 32
 1:      addi    t2, t2, -1
         bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0xe4253b
+        sw      t1, 0x28(t0)
 
-# Operation 38: CORR BCAST CS_CTXB, 208 elements, P = 128
-        VCFG    CFG_A0, DESC0(3650, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(128, 0)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0xd5db63
-        VCFG    CFG_S0, DESC0(1677, 3, LINEAR, 1)
-        li      a0, 208
+# Operation 33: CORR BCAST CS_CTXB, 196 elements, P = 64
+        VCFG    CFG_A0, DESC0(3802, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(64, 2)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0x5770e1
+        VCFG    CFG_S0, DESC0(2710, 2, LINEAR, 1)
+        li      a0, 196
         li      a1, 0x80000000
         VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(7)
+        lw      t1, 0x20(t0)
+
+# Operation 34: CORR BCAST CS_CTX, 312 elements, P = 128
+        VCFG    CFG_A0, DESC0(2871, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(128, 0)
+        VCFG    CFG_CTXBASE, 5
+        VCFG    CFG_CODE, 0x3c73b4
+        VCFG    CFG_S0, DESC0(2838, 2, LINEAR, 1)
+        li      a0, 312
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0x2a4
+        sw      t1, 0x2c(t0)
         li      t0, MBP_CGEN_CTX(3)
+        lw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0x1ce6216
+        sw      t1, 0xc(t0)
+
+# Operation 35: CORR TWO CS_CTXB, 302 elements, P = 0
+        VCFG    CFG_A0, DESC0(1512, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(0, 0)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0xb8ec81
+        VCFG    CFG_B0, DESC0(1234, 1, LINEAR, 1)
+        li      a0, 302
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(0)
+        li      t1, 0xa3
+        sw      t1, 0x0(t0)
+        li      t0, MBP_CGEN_CTX(0)
+        li      t1, 0x325d6886
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0x4ca
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(7)
         li      t1, 0x7
         sw      t1, 0x2c(t0)
-        li      t2, 5
+        WAIT_RETIRED 36
+
+# Operation 36: CORR TWO CS_COMP, 192 elements, P = 2
+        VCFG    CFG_A0, DESC0(3794, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(2, 3)
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0x5c163c
+        VCFG    CFG_B0, DESC0(2362, 1, LINEAR, 2)
+        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 2)
+        li      a0, 192
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
+
+# Operation 37: CORR TWO CS_CTXB, 126 elements, P = 0
+        VCFG    CFG_A0, DESC0(1221, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(0, 4)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0x2a6d3d
+        VCFG    CFG_B0, DESC0(411, 1, LINEAR, 1)
+        li      a0, 126
+        li      a1, 0x0
+        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0x1f55e61
+        sw      t1, 0x14(t0)
+
+# Operation 38: CORR ONE CS_CTX, 143 elements, P = 16
+        VCFG    CFG_A0, DESC0(768, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(16, 3)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x430031
+        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
+        li      a0, 143
+        li      a1, 0x0
+        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(6)
+        lw      t1, 0x14(t0)
+        li      t2, 28
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0xc0e
+        li      t0, MBP_CGEN_CTX(0)
+        li      t1, 0x54c909
+        sw      t1, 0x28(t0)
+        li      t0, MBP_CGEN_CTX(3)
+        lw      t1, 0x2c(t0)
+
+# Operation 39: CORR BCAST CS_CTXB, 284 elements, P = 64
+        VCFG    CFG_A0, DESC0(1382, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(64, 0)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0x7c5ec4
+        VCFG    CFG_S0, DESC0(64, 3, LINEAR, 1)
+        li      a0, 284
+        li      a1, 0x0
+        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0x107cdfc
+        sw      t1, 0x24(t0)
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0xa
         sw      t1, 0x2c(t0)
         li      t2, 36
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0x224e62
-        sw      t1, 0x28(t0)
-
-# Operation 39: DESCR ONE CS_CTXB, 33 elements, P = 12
-        VCFG    CFG_A0, DESC0(3529, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(12, 3)
-        VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0x403da7
-        VCFG    CFG_S0, DESC0(1741, 3, LINEAR, 1)
-        li      a0, 33
-        li      a1, 0x0
-        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        lw      t1, 0xc(t0)
-        li      t0, MBP_CGEN_CTX(7)
-        lw      t1, 0x20(t0)
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0xe36294
+        sw      t1, 0x14(t0)
 
         WAIT_RETIRED 40
         li      s1, 0

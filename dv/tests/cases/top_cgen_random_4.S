@@ -312,71 +312,68 @@ main:
         sw      t1, 0x30(t0)
 
 # Operation 0: DESCR ONE CS_CTXB, 308 elements, P = 2
-        VCFG    CFG_A0, DESC0(76, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(2, 2)
-        VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0x746ccf
+        VCFG    CFG_A0, DESC0(2976, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(2, 0)
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0x2b68be
         VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
         li      a0, 308
-        li      a1, 0x0
+        li      a1, 0x80000000
         VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(5)
-        lw      t1, 0x24(t0)
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0x1f6a7c2
+        sw      t1, 0x1c(t0)
         li      t2, 14
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(6)
-        lw      t1, 0x4(t0)
-        li      t2, 4
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0xb
+        sw      t1, 0x2c(t0)
+        li      t2, 10
 1:      addi    t2, t2, -1
         bnez    t2, 1b
 
-# Operation 1: CORR BCAST CS_COMP, 78 elements, P = 128
-        VCFG    CFG_A0, DESC0(4019, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(128, 4)
-        VCFG    CFG_CTXBASE, 3
-        VCFG    CFG_CODE, 0x52496e
+# Operation 1: CORR BCAST CS_CTXB, 300 elements, P = 64
+        VCFG    CFG_A0, DESC0(1001, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(64, 4)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0xc6173d
         VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
-        li      a0, 78
-        li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
-
-# Operation 2: CORR TWO CS_CTXB, 104 elements, P = 32
-        VCFG    CFG_A0, DESC0(1981, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(32, 3)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0x7defb1
-        VCFG    CFG_B0, DESC0(302, 1, LINEAR, 1)
-        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
-        li      a0, 104
-        li      a1, 0x0
-        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
+        li      a0, 300
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
         li      t0, MBP_CGEN_CTX(7)
-        li      t1, 0xd4b
+        li      t1, 0x691
         sw      t1, 0x2c(t0)
-        li      t2, 13
+
+# Operation 2: DESCR ONE CS_CTXB, 129 elements, P = 16
+        VCFG    CFG_A0, DESC0(4084, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(16, 1)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0x96c1d
+        VCFG    CFG_S0, DESC0(232, 3, LINEAR, 1)
+        li      a0, 129
+        li      a1, 0x80000000
+        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0xd592ae
+        sw      t1, 0xc(t0)
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0x90b
+        sw      t1, 0x2c(t0)
+        li      t2, 37
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x3e0
-        sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(3)
-        li      t1, 0x488d22
-        sw      t1, 0x10(t0)
 
-# Operation 3: CORR TWO CS_COMP, 61 elements, P = 16
-        VCFG    CFG_A0, DESC0(331, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(16, 3)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0x17c8db
-        VCFG    CFG_B0, DESC0(3523, 1, LINEAR, 4)
-        VCFG    CFG_S0, DESC0(48, 3, LINEAR, 1)
-        li      a0, 61
-        li      a1, 0x0
-        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x78a277a8
-        sw      t1, 0x2c(t0)
+# Operation 3: CORR BCAST CS_COMP, 22 elements, P = 72
+        VCFG    CFG_A0, DESC0(3523, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(72, 1)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x562abc
+        VCFG    CFG_S0, DESC0(308, 2, LINEAR, 1)
+        li      a0, 22
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
         li      t0, MBP_CGEN_CTX(5)
         lw      t1, 0x20(t0)
         li      t2, 18
@@ -392,64 +389,57 @@ main:
         sw      t1, 0x2c(t0)
 
 # Operation 4: CORR ONE CS_CTX, 239 elements, P = 32
-        VCFG    CFG_A0, DESC0(3307, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(32, 3)
-        VCFG    CFG_CTXBASE, 3
-        VCFG    CFG_CODE, 0xcc4a98
-        VCFG    CFG_S0, DESC0(96, 3, LINEAR, 1)
+        VCFG    CFG_A0, DESC0(3198, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(32, 1)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0x3610e4
+        VCFG    CFG_S0, DESC0(308, 2, LINEAR, 4)
         li      a0, 239
         li      a1, 0x0
         VALU    OP_CORR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x1da
-        sw      t1, 0x2c(t0)
 
-# Operation 5: CORR TWO CS_CTX, 283 elements, P = 0
-        VCFG    CFG_A0, DESC0(1326, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(0, 4)
+# Operation 5: CORR TWO CS_CTX, 204 elements, P = 16
+        VCFG    CFG_A0, DESC0(1652, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(16, 1)
         VCFG    CFG_CTXBASE, 5
         VCFG    CFG_CODE, 0xd18493
         VCFG    CFG_B0, DESC0(3862, 1, LINEAR, 1)
-        li      a0, 283
+        VCFG    CFG_S0, DESC0(361, 3, LINEAR, 1)
+        li      a0, 204
         li      a1, 0x80000000
         VALU    OP_CORR, LM_TWO + CS_CTX + CLR
 
 # Operation 6: DESCR ONE CS_COMP, 306 elements, P = 1
-        VCFG    CFG_A0, DESC0(2104, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(1, 4)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0xa97a2
-        VCFG    CFG_S0, DESC0(152, 3, LINEAR, 1)
+        VCFG    CFG_A0, DESC0(1136, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(1, 0)
+        VCFG    CFG_CTXBASE, 5
+        VCFG    CFG_CODE, 0x14668e
+        VCFG    CFG_S0, DESC0(532, 2, LINEAR, 2)
         li      a0, 306
-        li      a1, 0x80000000
+        li      a1, 0x0
         VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(5)
+        lw      t1, 0x4(t0)
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0xc6fa97
+        sw      t1, 0x10(t0)
+        li      t2, 32
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
 
-# Operation 7: CORR BCAST CS_CTX, 154 elements, P = 72
-        VCFG    CFG_A0, DESC0(612, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(72, 0)
+# Operation 7: CORR TWO CS_CTX, 41 elements, P = 1
+        VCFG    CFG_A0, DESC0(3554, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(1, 3)
         VCFG    CFG_CTXBASE, 7
-        VCFG    CFG_CODE, 0x619392
-        VCFG    CFG_S0, DESC0(308, 2, LINEAR, 1)
-        li      a0, 154
-        li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
+        VCFG    CFG_CODE, 0x112187
+        VCFG    CFG_B0, DESC0(1604, 1, LINEAR, 3)
+        VCFG    CFG_S0, DESC0(553, 3, LINEAR, 2)
+        li      a0, 41
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
         li      t0, MBP_CGEN_CTX(6)
-        li      t1, 0xdb0
+        li      t1, 0x2ad93787
         sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0xcc60e673
-        sw      t1, 0x2c(t0)
-
-# Operation 8: CORR TWO CS_CTXB, 229 elements, P = 1
-        VCFG    CFG_A0, DESC0(1604, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(1, 2)
-        VCFG    CFG_CTXBASE, 7
-        VCFG    CFG_CODE, 0x6c26a1
-        VCFG    CFG_B0, DESC0(968, 1, LINEAR, 4)
-        VCFG    CFG_S0, DESC0(380, 2, LINEAR, 1)
-        li      a0, 229
-        li      a1, 0x0
-        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
         li      t0, MBP_CGEN_CTX(2)
         li      t1, 0x5
         sw      t1, 0x2c(t0)
@@ -460,65 +450,63 @@ main:
 1:      addi    t2, t2, -1
         bnez    t2, 1b
 
-# Operation 9: DESCR ONE CS_CTX, 251 elements, P = 32
-        VCFG    CFG_A0, DESC0(620, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(32, 4)
-        VCFG    CFG_CTXBASE, 3
-        VCFG    CFG_CODE, 0x6942e3
-        VCFG    CFG_S0, DESC0(458, 3, LINEAR, 1)
+# Operation 8: DESCR ONE CS_CTX, 251 elements, P = 32
+        VCFG    CFG_A0, DESC0(2010, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(32, 3)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x5b56a0
+        VCFG    CFG_S0, DESC0(1144, 2, LINEAR, 1)
         li      a0, 251
-        li      a1, 0x80000000
+        li      a1, 0x0
         VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(3)
-        lw      t1, 0x28(t0)
-        li      t2, 4
+        li      t0, MBP_CGEN_CTX(0)
+        li      t1, 0x1d0b5cf
+        sw      t1, 0x24(t0)
+
+# Operation 9: CORR TWO CS_COMP, 158 elements, P = 32
+        VCFG    CFG_A0, DESC0(3209, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(32, 1)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0xc56304
+        VCFG    CFG_B0, DESC0(2966, 1, LINEAR, 3)
+        VCFG    CFG_S0, DESC0(1395, 2, LINEAR, 4)
+        li      a0, 158
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0xa
+        sw      t1, 0x2c(t0)
+
+# Operation 10: DESCR ONE CS_CTXB, 103 elements, P = 12
+        VCFG    CFG_A0, DESC0(631, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(12, 3)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x5463ca
+        VCFG    CFG_S0, DESC0(1651, 2, LINEAR, 1)
+        li      a0, 103
+        li      a1, 0x80000000
+        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0x9
+        sw      t1, 0x2c(t0)
+        li      t2, 6
 1:      addi    t2, t2, -1
         bnez    t2, 1b
         li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0x1909db2
-        sw      t1, 0x1c(t0)
+        lw      t1, 0x4(t0)
+        li      t2, 38
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
 
-# Operation 10: CORR BCAST CS_CTXB, 315 elements, P = 128
-        VCFG    CFG_A0, DESC0(3209, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(128, 1)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0xc56304
-        VCFG    CFG_S0, DESC0(709, 3, LINEAR, 1)
-        li      a0, 315
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x49b246
-        sw      t1, 0x24(t0)
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x328
-        sw      t1, 0x2c(t0)
-
-# Operation 11: CORR BCAST CS_CTX, 41 elements, P = 72
-        VCFG    CFG_A0, DESC0(1471, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(72, 2)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x53a0cf
-        VCFG    CFG_S0, DESC0(829, 3, LINEAR, 1)
-        li      a0, 41
-        li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x19a201e6
-        sw      t1, 0x20(t0)
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0xfcae7b91
-        sw      t1, 0x2c(t0)
-
-# Operation 12: CORR ONE CS_CTX, 90 elements, P = 32
-        VCFG    CFG_A0, DESC0(1820, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(32, 4)
+# Operation 11: CORR BCAST CS_COMP, 41 elements, P = 64
+        VCFG    CFG_A0, DESC0(1820, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(64, 4)
         VCFG    CFG_CTXBASE, 4
         VCFG    CFG_CODE, 0xda4f70
-        VCFG    CFG_S0, DESC0(829, 3, LINEAR, 1)
-        li      a0, 90
+        VCFG    CFG_S0, DESC0(1754, 2, LINEAR, 4)
+        li      a0, 41
         li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
+        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
         li      t0, MBP_CGEN_CTX(3)
         lw      t1, 0x2c(t0)
         li      t2, 24
@@ -535,83 +523,75 @@ main:
 1:      addi    t2, t2, -1
         bnez    t2, 1b
 
-# Operation 13: CORR TWO CS_COMP, 289 elements, P = 12
-        VCFG    CFG_A0, DESC0(3183, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(12, 4)
-        VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0x27f30f
-        VCFG    CFG_B0, DESC0(554, 1, LINEAR, 2)
-        VCFG    CFG_S0, DESC0(845, 3, LINEAR, 1)
+# Operation 12: CORR TWO CS_COMP, 289 elements, P = 12
+        VCFG    CFG_A0, DESC0(228, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(12, 1)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0x754c4b
+        VCFG    CFG_B0, DESC0(2845, 1, LINEAR, 2)
+        VCFG    CFG_S0, DESC0(1754, 2, LINEAR, 4)
         li      a0, 289
         li      a1, 0x80000000
         VALU    OP_CORR, LM_TWO + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(4)
-        lw      t1, 0x30(t0)
-        li      t2, 15
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(7)
-        lw      t1, 0x30(t0)
-        li      t2, 16
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
+        WAIT_RETIRED 13
 
-# Operation 14: DESCR ONE CS_CTX, 26 elements, P = 2
-        VCFG    CFG_A0, DESC0(2149, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(2, 0)
-        VCFG    CFG_CTXBASE, 3
-        VCFG    CFG_CODE, 0x285330
-        VCFG    CFG_S0, DESC0(1229, 3, LINEAR, 1)
-        li      a0, 26
+# Operation 13: CORR TWO CS_CTX, 246 elements, P = 1
+        VCFG    CFG_A0, DESC0(565, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(1, 2)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0xf2ab6e
+        VCFG    CFG_B0, DESC0(384, 1, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
+        li      a0, 246
         li      a1, 0x0
-        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(0)
-        lw      t1, 0x4(t0)
+        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0x2
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0x14f
+        sw      t1, 0x2c(t0)
         li      t2, 4
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-
-# Operation 15: CORR BCAST CS_CTXB, 314 elements, P = 128
-        VCFG    CFG_A0, DESC0(1411, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(128, 1)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0xf3de70
-        VCFG    CFG_S0, DESC0(1255, 3, LINEAR, 1)
-        li      a0, 314
-        li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
-
-# Operation 16: CORR BCAST CS_CTX, 284 elements, P = 64
-        VCFG    CFG_A0, DESC0(3374, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(64, 1)
-        VCFG    CFG_CTXBASE, 3
-        VCFG    CFG_CODE, 0xd82660
-        VCFG    CFG_S0, DESC0(1375, 3, LINEAR, 1)
-        li      a0, 284
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0x1bfe38d
-        sw      t1, 0x8(t0)
-        li      t0, MBP_CGEN_CTX(6)
-        li      t1, 0x1b92322
-        sw      t1, 0x10(t0)
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x1f5fe2d
-        sw      t1, 0x18(t0)
-        li      t2, 2
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0x1676a58
+        sw      t1, 0x28(t0)
+        li      t2, 10
 1:      addi    t2, t2, -1
         bnez    t2, 1b
 
-# Operation 17: CORR ONE CS_CTX, 82 elements, P = 1
-        VCFG    CFG_A0, DESC0(125, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(1, 1)
-        VCFG    CFG_CTXBASE, 3
-        VCFG    CFG_CODE, 0x8db3d5
-        VCFG    CFG_S0, DESC0(1591, 3, LINEAR, 1)
-        li      a0, 82
+# Operation 14: CORR ONE CS_COMP, 43 elements, P = 12
+        VCFG    CFG_A0, DESC0(1276, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(12, 4)
+        VCFG    CFG_CTXBASE, 6
+        VCFG    CFG_CODE, 0x2779bd
+        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
+        li      a0, 43
         li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
+        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0x5608a4
+        sw      t1, 0x18(t0)
+        li      t2, 17
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0x1b92322
+        sw      t1, 0x10(t0)
+
+# Operation 15: DESCR ONE CS_CTX, 218 elements, P = 0
+        VCFG    CFG_A0, DESC0(2490, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(0, 1)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0x281bca
+        VCFG    CFG_S0, DESC0(24, 2, LINEAR, 1)
+        li      a0, 218
+        li      a1, 0x0
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(0)
+        li      t1, 0x2347681
+        sw      t1, 0x2c(t0)
         li      t0, MBP_CGEN_CTX(2)
         lw      t1, 0x1c(t0)
         li      t0, MBP_CGEN_CTX(6)
@@ -621,12 +601,12 @@ main:
         li      t1, 0xe7303dd8
         sw      t1, 0x2c(t0)
 
-# Operation 18: CORR BCAST CS_CTXB, 309 elements, P = 128
-        VCFG    CFG_A0, DESC0(1736, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(128, 2)
+# Operation 16: CORR BCAST CS_CTXB, 309 elements, P = 128
+        VCFG    CFG_A0, DESC0(2094, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(128, 4)
         VCFG    CFG_CTXBASE, 4
         VCFG    CFG_CODE, 0xc8ca32
-        VCFG    CFG_S0, DESC0(2247, 3, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(242, 2, LINEAR, 1)
         li      a0, 309
         li      a1, 0x80000000
         VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
@@ -639,61 +619,55 @@ main:
 1:      addi    t2, t2, -1
         bnez    t2, 1b
 
-# Operation 19: CORR BCAST CS_COMP, 129 elements, P = 64
-        VCFG    CFG_A0, DESC0(584, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(64, 2)
+# Operation 17: CORR BCAST CS_COMP, 129 elements, P = 64
+        VCFG    CFG_A0, DESC0(2755, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(64, 4)
         VCFG    CFG_CTXBASE, 2
         VCFG    CFG_CODE, 0xb25b9d
-        VCFG    CFG_S0, DESC0(2359, 3, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(354, 2, LINEAR, 1)
         li      a0, 129
         li      a1, 0x80000000
         VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
 
-# Operation 20: CORR BCAST CS_CTX, 38 elements, P = 64
-        VCFG    CFG_A0, DESC0(2246, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(64, 4)
+# Operation 18: CORR BCAST CS_CTX, 38 elements, P = 64
+        VCFG    CFG_A0, DESC0(149, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(64, 0)
         VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0xe3ff1b
-        VCFG    CFG_S0, DESC0(2423, 3, LINEAR, 1)
+        VCFG    CFG_CODE, 0x7a638e
+        VCFG    CFG_S0, DESC0(418, 2, LINEAR, 2)
         li      a0, 38
         li      a1, 0x0
         VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0xbf969bfc
+        sw      t1, 0x2c(t0)
 
-# Operation 21: CORR ONE CS_CTX, 186 elements, P = 4
-        VCFG    CFG_A0, DESC0(2825, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(4, 2)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0xa1d735
-        VCFG    CFG_S0, DESC0(2423, 3, LINEAR, 1)
-        li      a0, 186
+# Operation 19: CORR TWO CS_COMP, 311 elements, P = 16
+        VCFG    CFG_A0, DESC0(3377, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(16, 3)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0xc108d4
+        VCFG    CFG_B0, DESC0(2447, 1, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(418, 2, LINEAR, 1)
+        li      a0, 311
         li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
-
-# Operation 22: DESCR ONE CS_CTXB, 34 elements, P = 8
-        VCFG    CFG_A0, DESC0(2317, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(8, 1)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0x52646e
-        VCFG    CFG_S0, DESC0(2791, 3, LINEAR, 1)
-        li      a0, 34
-        li      a1, 0x0
-        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x1dd1937
-        sw      t1, 0x18(t0)
-
-# Operation 23: CORR TWO CS_COMP, 211 elements, P = 12
-        VCFG    CFG_A0, DESC0(1721, 0, LINEAR, -1)
-        VCFG    CFG_POST, POST(12, 2)
-        VCFG    CFG_CTXBASE, 4
-        VCFG    CFG_CODE, 0x82d8c1
-        VCFG    CFG_B0, DESC0(709, 1, LINEAR, -1)
-        VCFG    CFG_S0, DESC0(2825, 3, LINEAR, 1)
-        li      a0, 211
-        li      a1, 0x0
         VALU    OP_CORR, LM_TWO + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0x0
+        sw      t1, 0x2c(t0)
+
+# Operation 20: CORR TWO CS_CTXB, 210 elements, P = 16
+        VCFG    CFG_A0, DESC0(2097, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(16, 2)
+        VCFG    CFG_CTXBASE, 1
+        VCFG    CFG_CODE, 0x7b37f
+        VCFG    CFG_B0, DESC0(3301, 1, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(722, 2, LINEAR, 1)
+        li      a0, 210
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
         li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0x1d439d4
+        li      t1, 0x43ca22
         sw      t1, 0x28(t0)
         li      t0, MBP_CGEN_CTX(5)
         li      t1, 0x9
@@ -704,287 +678,365 @@ main:
         li      t0, MBP_CGEN_CTX(4)
         li      t1, 0xff9c9e
         sw      t1, 0x28(t0)
-
-# Operation 24: CORR ONE CS_CTXB, 293 elements, P = 4
-        VCFG    CFG_A0, DESC0(766, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(4, 1)
-        VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0x1d2f5e
-        VCFG    CFG_S0, DESC0(3097, 3, LINEAR, 1)
-        li      a0, 293
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        lw      t1, 0x4(t0)
-        li      t0, MBP_CGEN_CTX(2)
-        lw      t1, 0x2c(t0)
-        li      t2, 12
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-
-# Operation 25: CORR TWO CS_CTX, 305 elements, P = 12
-        VCFG    CFG_A0, DESC0(2688, 0, LINEAR, 4)
-        VCFG    CFG_POST, POST(12, 4)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0xfc7d77
-        VCFG    CFG_B0, DESC0(1330, 1, LINEAR, 4)
-        VCFG    CFG_S0, DESC0(3681, 3, LINEAR, 1)
-        li      a0, 305
-        li      a1, 0x0
-        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(0)
-        lw      t1, 0x8(t0)
-
-# Operation 26: CORR ONE CS_COMP, 136 elements, P = 32
-        VCFG    CFG_A0, DESC0(1634, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(32, 1)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0x7a90ed
-        VCFG    CFG_S0, DESC0(4044, 2, LINEAR, 1)
-        li      a0, 136
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_COMP + CLR
         li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0xc
-        sw      t1, 0x30(t0)
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x382
+        li      t1, 0xfd84d835
         sw      t1, 0x2c(t0)
-        li      t2, 24
+        li      t2, 6
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(3)
-        lw      t1, 0x28(t0)
+
+# Operation 21: DESCR ONE CS_CTX, 60 elements, P = 12
+        VCFG    CFG_A0, DESC0(620, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(12, 1)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0xc1849b
+        VCFG    CFG_S0, DESC0(930, 2, LINEAR, 1)
+        li      a0, 60
+        li      a1, 0x0
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0xa1a
+        sw      t1, 0x2c(t0)
+
+# Operation 22: CORR BCAST CS_CTXB, 85 elements, P = 64
+        VCFG    CFG_A0, DESC0(405, 0, LINEAR, -1)
+        VCFG    CFG_POST, POST(64, 0)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0xaf2258
+        VCFG    CFG_S0, DESC0(990, 2, LINEAR, 1)
+        li      a0, 85
+        li      a1, 0x0
+        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0xc
+        sw      t1, 0x2c(t0)
+        li      t2, 31
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0xdc28e2
+        sw      t1, 0x14(t0)
+
+# Operation 23: CORR ONE CS_CTX, 80 elements, P = 12
+        VCFG    CFG_A0, DESC0(1951, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(12, 2)
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0xf06533
+        VCFG    CFG_S0, DESC0(1006, 2, LINEAR, 2)
+        li      a0, 80
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
         li      t0, MBP_CGEN_CTX(5)
         li      t1, 0xff
         sw      t1, 0x4(t0)
-        WAIT_RETIRED 27
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0x3
+        sw      t1, 0x2c(t0)
+        li      t2, 21
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(7)
+        lw      t1, 0x10(t0)
 
-# Operation 27: CORR ONE CS_CTX, 15 elements, P = 1
-        VCFG    CFG_A0, DESC0(2431, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(1, 2)
-        VCFG    CFG_CTXBASE, 7
-        VCFG    CFG_CODE, 0xf0f078
-        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
-        li      a0, 15
+# Operation 24: CORR ONE CS_CTX, 194 elements, P = 32
+        VCFG    CFG_A0, DESC0(47, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(32, 3)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x728b88
+        VCFG    CFG_S0, DESC0(1102, 2, LINEAR, 2)
+        li      a0, 194
         li      a1, 0x0
         VALU    OP_CORR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(6)
-        li      t1, 0x9e0
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0x98f
         sw      t1, 0x2c(t0)
-        li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0x22e45b9d
-        sw      t1, 0x2c(t0)
-
-# Operation 28: CORR BCAST CS_COMP, 216 elements, P = 64
-        VCFG    CFG_A0, DESC0(2707, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(64, 2)
-        VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0xe50831
-        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
-        li      a0, 216
-        li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(2)
-        lw      t1, 0x20(t0)
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0x10dd173
+        sw      t1, 0x28(t0)
         li      t2, 40
 1:      addi    t2, t2, -1
         bnez    t2, 1b
         li      t0, MBP_CGEN_CTX(3)
         li      t1, 0xa0685
         sw      t1, 0x24(t0)
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x199c2c9
-        sw      t1, 0xc(t0)
 
-# Operation 29: CORR ONE CS_CTX, 311 elements, P = 8
-        VCFG    CFG_A0, DESC0(3564, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(8, 2)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x2b8b9e
-        VCFG    CFG_S0, DESC0(120, 2, LINEAR, 1)
-        li      a0, 311
+# Operation 25: DESCR ONE CS_CTXB, 120 elements, P = 2
+        VCFG    CFG_A0, DESC0(1097, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(2, 1)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x3bc77d
+        VCFG    CFG_S0, DESC0(1198, 2, LINEAR, 1)
+        li      a0, 120
         li      a1, 0x80000000
-        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
+        VALU    OP_DESCR, LM_ONE + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0xeda
+        sw      t1, 0x2c(t0)
         li      t0, MBP_CGEN_CTX(5)
         li      t1, 0xf71
         sw      t1, 0x2c(t0)
+
+# Operation 26: CORR TWO CS_COMP, 102 elements, P = 32
+        VCFG    CFG_A0, DESC0(605, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(32, 4)
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0xfcdd47
+        VCFG    CFG_B0, DESC0(1302, 1, LINEAR, 2)
+        VCFG    CFG_S0, DESC0(1318, 2, LINEAR, 1)
+        li      a0, 102
+        li      a1, 0x0
+        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
         li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0xfd1692
-        sw      t1, 0xc(t0)
-        li      t0, MBP_CGEN_CTX(1)
-        li      t1, 0x987e4774
+        li      t1, 0x1dfc
+        sw      t1, 0x0(t0)
+        li      t0, MBP_CGEN_CTX(0)
+        lw      t1, 0x24(t0)
+        li      t2, 12
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0xf36fc7
+        sw      t1, 0x10(t0)
+        li      t0, MBP_CGEN_CTX(4)
+        li      t1, 0xc2a
+        sw      t1, 0x2c(t0)
+        li      t2, 4
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+
+# Operation 27: CORR TWO CS_CTXB, 25 elements, P = 0
+        VCFG    CFG_A0, DESC0(590, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(0, 1)
+        VCFG    CFG_CTXBASE, 6
+        VCFG    CFG_CODE, 0xad5873
+        VCFG    CFG_B0, DESC0(655, 1, LINEAR, 1)
+        li      a0, 25
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
+
+# Operation 28: CORR BCAST CS_CTX, 90 elements, P = 64
+        VCFG    CFG_A0, DESC0(763, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(64, 0)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0xf4b3c7
+        VCFG    CFG_S0, DESC0(1366, 2, LINEAR, 1)
+        li      a0, 90
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0xa3f807b2
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(2)
+        li      t1, 0x16110162
+        sw      t1, 0x20(t0)
+        li      t2, 9
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(6)
+        lw      t1, 0x4(t0)
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0x8dddfc
+        sw      t1, 0x28(t0)
+        li      t2, 38
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+
+# Operation 29: DESCR ONE CS_COMP, 38 elements, P = 0
+        VCFG    CFG_A0, DESC0(2230, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(0, 4)
+        VCFG    CFG_CTXBASE, 6
+        VCFG    CFG_CODE, 0xc6388a
+        VCFG    CFG_S0, DESC0(1390, 2, LINEAR, 1)
+        li      a0, 38
+        li      a1, 0x80000000
+        VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
+        li      t0, MBP_CGEN_CTX(5)
+        lw      t1, 0x8(t0)
+        li      t0, MBP_CGEN_CTX(7)
+        li      t1, 0x73d3621f
+        sw      t1, 0x2c(t0)
+        li      t2, 31
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(0)
+        li      t1, 0x1ef15b0
+        sw      t1, 0x24(t0)
+        li      t2, 38
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(7)
+        lw      t1, 0x8(t0)
+
+# Operation 30: CORR TWO CS_CTXB, 109 elements, P = 32
+        VCFG    CFG_A0, DESC0(2204, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(32, 2)
+        VCFG    CFG_CTXBASE, 2
+        VCFG    CFG_CODE, 0x50b0dd
+        VCFG    CFG_B0, DESC0(796, 1, LINEAR, 3)
+        VCFG    CFG_S0, DESC0(1428, 2, LINEAR, 2)
+        li      a0, 109
+        li      a1, 0x0
+        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0xf
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(0)
+        li      t1, 0x3
+        sw      t1, 0x0(t0)
+
+# Operation 31: CORR ONE CS_CTX, 192 elements, P = 16
+        VCFG    CFG_A0, DESC0(3616, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(16, 3)
+        VCFG    CFG_CTXBASE, 4
+        VCFG    CFG_CODE, 0x81fefb
+        VCFG    CFG_S0, DESC0(1524, 2, LINEAR, 1)
+        li      a0, 192
+        li      a1, 0x0
+        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(0)
+        li      t1, 0x6
         sw      t1, 0x2c(t0)
         li      t2, 11
 1:      addi    t2, t2, -1
         bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0x1319ae1
-        sw      t1, 0x8(t0)
+        li      t0, MBP_CGEN_CTX(6)
+        li      t1, 0x157d
+        sw      t1, 0x0(t0)
 
-# Operation 30: CORR TWO CS_CTX, 26 elements, P = 2
-        VCFG    CFG_A0, DESC0(1441, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(2, 2)
-        VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0x4b9245
-        VCFG    CFG_B0, DESC0(3894, 1, LINEAR, 3)
-        VCFG    CFG_S0, DESC0(152, 3, LINEAR, 1)
-        li      a0, 26
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_TWO + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(7)
-        lw      t1, 0x20(t0)
-
-# Operation 31: CORR ONE CS_CTXB, 215 elements, P = 0
-        VCFG    CFG_A0, DESC0(2839, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(0, 4)
+# Operation 32: CORR ONE CS_CTX, 179 elements, P = 12
+        VCFG    CFG_A0, DESC0(1756, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(12, 3)
         VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x1271ac
-        li      a0, 215
-        li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_CTXB + CLR
-        li      t0, MBP_CGEN_CTX(1)
-        lw      t1, 0x30(t0)
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0xf48e6049
-        sw      t1, 0x2c(t0)
-        li      t2, 12
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(3)
-        lw      t1, 0x2c(t0)
-
-# Operation 32: CORR ONE CS_CTX, 151 elements, P = 16
-        VCFG    CFG_A0, DESC0(757, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(16, 4)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0xaaf10a
-        VCFG    CFG_S0, DESC0(360, 3, LINEAR, 1)
-        li      a0, 151
-        li      a1, 0x0
-        VALU    OP_CORR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x3c
-        sw      t1, 0x4(t0)
-        li      t2, 34
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-
-# Operation 33: CORR TWO CS_COMP, 143 elements, P = 2
-        VCFG    CFG_A0, DESC0(968, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(2, 4)
-        VCFG    CFG_CTXBASE, 1
-        VCFG    CFG_CODE, 0x9a0edd
-        VCFG    CFG_B0, DESC0(42, 1, LINEAR, 3)
-        VCFG    CFG_S0, DESC0(424, 2, LINEAR, 1)
-        li      a0, 143
-        li      a1, 0x0
-        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
-
-# Operation 34: CORR BCAST CS_COMP, 219 elements, P = 72
-        VCFG    CFG_A0, DESC0(2943, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(72, 1)
-        VCFG    CFG_CTXBASE, 5
-        VCFG    CFG_CODE, 0x89507b
-        VCFG    CFG_S0, DESC0(432, 3, LINEAR, 1)
-        li      a0, 219
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(7)
-        li      t1, 0xff8
-        sw      t1, 0x2c(t0)
-
-# Operation 35: CORR BCAST CS_COMP, 293 elements, P = 64
-        VCFG    CFG_A0, DESC0(3700, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(64, 2)
-        VCFG    CFG_CTXBASE, 2
-        VCFG    CFG_CODE, 0x4dd52d
-        VCFG    CFG_S0, DESC0(560, 3, LINEAR, 1)
-        li      a0, 293
-        li      a1, 0x0
-        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(4)
-        lw      t1, 0x2c(t0)
-        li      t2, 31
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0x2a73a4a8
-        sw      t1, 0x2c(t0)
-
-# Operation 36: CORR TWO CS_COMP, 101 elements, P = 2
-        VCFG    CFG_A0, DESC0(785, 0, LINEAR, 2)
-        VCFG    CFG_POST, POST(2, 2)
-        VCFG    CFG_CTXBASE, 0
-        VCFG    CFG_CODE, 0x8566e7
-        VCFG    CFG_B0, DESC0(46, 1, LINEAR, 2)
-        VCFG    CFG_S0, DESC0(784, 3, LINEAR, 1)
-        li      a0, 101
-        li      a1, 0x0
-        VALU    OP_CORR, LM_TWO + CS_COMP + CLR
-
-# Operation 37: CORR BCAST CS_COMP, 93 elements, P = 64
-        VCFG    CFG_A0, DESC0(3054, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(64, 3)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0x3de66f
-        VCFG    CFG_S0, DESC0(1560, 2, LINEAR, 1)
-        li      a0, 93
-        li      a1, 0x80000000
-        VALU    OP_CORR, LM_BCAST + CS_COMP + CLR
-        li      t0, MBP_CGEN_CTX(4)
-        li      t1, 0x194d82c
-        sw      t1, 0x14(t0)
-        li      t2, 12
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(0)
-        li      t1, 0x1fca98d
-        sw      t1, 0x18(t0)
-        li      t2, 3
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(3)
-        lw      t1, 0x14(t0)
-
-# Operation 38: CORR ONE CS_CTX, 179 elements, P = 12
-        VCFG    CFG_A0, DESC0(3101, 0, LINEAR, 1)
-        VCFG    CFG_POST, POST(12, 4)
-        VCFG    CFG_CTXBASE, 3
-        VCFG    CFG_CODE, 0x7d6bd1
-        VCFG    CFG_S0, DESC0(1584, 2, LINEAR, 1)
+        VCFG    CFG_CODE, 0xefd4ec
+        VCFG    CFG_S0, DESC0(1620, 2, LINEAR, 4)
         li      a0, 179
         li      a1, 0x80000000
         VALU    OP_CORR, LM_ONE + CS_CTX + CLR
-        li      t0, MBP_CGEN_CTX(6)
-        li      t1, 0xb
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0x26be3
         sw      t1, 0x4(t0)
-        li      t0, MBP_CGEN_CTX(3)
-        lw      t1, 0x4(t0)
-        li      t2, 9
-1:      addi    t2, t2, -1
-        bnez    t2, 1b
-        li      t0, MBP_CGEN_CTX(2)
-        li      t1, 0xb
-        sw      t1, 0x30(t0)
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0x2
+        sw      t1, 0x2c(t0)
         li      t0, MBP_CGEN_CTX(5)
-        li      t1, 0x1c73e95
-        sw      t1, 0x10(t0)
+        lw      t1, 0x18(t0)
+        li      t0, MBP_CGEN_CTX(4)
+        lw      t1, 0x18(t0)
+        WAIT_RETIRED 33
 
-# Operation 39: CORR BCAST CS_CTX, 176 elements, P = 72
-        VCFG    CFG_A0, DESC0(629, 0, LINEAR, 3)
-        VCFG    CFG_POST, POST(72, 3)
-        VCFG    CFG_CTXBASE, 6
-        VCFG    CFG_CODE, 0xfc3ea8
-        VCFG    CFG_S0, DESC0(1584, 3, LINEAR, 1)
-        li      a0, 176
+# Operation 33: CORR TWO CS_CTXB, 262 elements, P = 1
+        VCFG    CFG_A0, DESC0(3564, 0, LINEAR, 4)
+        VCFG    CFG_POST, POST(1, 2)
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0x936a7f
+        VCFG    CFG_B0, DESC0(1339, 1, LINEAR, 4)
+        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 4)
+        li      a0, 262
         li      a1, 0x80000000
-        VALU    OP_CORR, LM_BCAST + CS_CTX + CLR
+        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0x8
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0x767a7e
+        sw      t1, 0x1c(t0)
+
+# Operation 34: CORR TWO CS_CTXB, 215 elements, P = 1
+        VCFG    CFG_A0, DESC0(3530, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(1, 2)
+        VCFG    CFG_CTXBASE, 7
+        VCFG    CFG_CODE, 0xe1dd81
+        VCFG    CFG_B0, DESC0(2297, 1, LINEAR, 2)
+        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 1)
+        li      a0, 215
+        li      a1, 0x0
+        VALU    OP_CORR, LM_TWO + CS_CTXB + CLR
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0x1151fd8
+        sw      t1, 0x10(t0)
+        WAIT_RETIRED 35
+
+# Operation 35: CORR BCAST CS_CTXB, 309 elements, P = 64
+        VCFG    CFG_A0, DESC0(3909, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(64, 2)
+        VCFG    CFG_CTXBASE, 0
+        VCFG    CFG_CODE, 0xbe0b6d
+        VCFG    CFG_S0, DESC0(0, 3, LINEAR, 4)
+        li      a0, 309
+        li      a1, 0x80000000
+        VALU    OP_CORR, LM_BCAST + CS_CTXB + CLR
         li      t0, MBP_CGEN_CTX(2)
-        lw      t1, 0x10(t0)
-        li      t2, 35
+        lw      t1, 0x20(t0)
+        li      t2, 2
 1:      addi    t2, t2, -1
         bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(7)
+        lw      t1, 0x24(t0)
+
+# Operation 36: DESCR ONE CS_CTX, 176 elements, P = 2
+        VCFG    CFG_A0, DESC0(3680, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(2, 4)
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0x461c6b
+        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 2)
+        li      a0, 176
+        li      a1, 0x0
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
+
+# Operation 37: DESCR ONE CS_CTX, 126 elements, P = 4
+        VCFG    CFG_A0, DESC0(1336, 0, LINEAR, 2)
+        VCFG    CFG_POST, POST(4, 1)
+        VCFG    CFG_CTXBASE, 3
+        VCFG    CFG_CODE, 0x163e8
+        VCFG    CFG_S0, DESC0(352, 2, LINEAR, 1)
+        li      a0, 126
+        li      a1, 0x0
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(3)
+        li      t1, 0x8
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(5)
+        li      t1, 0x93c
+        sw      t1, 0x2c(t0)
+        li      t2, 22
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(1)
+        li      t1, 0x313489
+        sw      t1, 0x10(t0)
+        li      t2, 22
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+        li      t0, MBP_CGEN_CTX(0)
+        lw      t1, 0x18(t0)
+        li      t2, 16
+1:      addi    t2, t2, -1
+        bnez    t2, 1b
+
+# Operation 38: DESCR ONE CS_COMP, 200 elements, P = 12
+        VCFG    CFG_A0, DESC0(1203, 0, LINEAR, 1)
+        VCFG    CFG_POST, POST(12, 3)
+        VCFG    CFG_CTXBASE, 6
+        VCFG    CFG_CODE, 0x834b45
+        VCFG    CFG_S0, DESC0(478, 2, LINEAR, 1)
+        li      a0, 200
+        li      a1, 0x80000000
+        VALU    OP_DESCR, LM_ONE + CS_COMP + CLR
+
+# Operation 39: DESCR ONE CS_CTX, 88 elements, P = 32
+        VCFG    CFG_A0, DESC0(3614, 0, LINEAR, 3)
+        VCFG    CFG_POST, POST(32, 2)
+        VCFG    CFG_CTXBASE, 6
+        VCFG    CFG_CODE, 0x3f3bdf
+        VCFG    CFG_S0, DESC0(678, 2, LINEAR, 4)
+        li      a0, 88
+        li      a1, 0x80000000
+        VALU    OP_DESCR, LM_ONE + CS_CTX + CLR
+        li      t0, MBP_CGEN_CTX(0)
+        li      t1, 0x904a4940
+        sw      t1, 0x2c(t0)
+        li      t0, MBP_CGEN_CTX(4)
+        lw      t1, 0x2c(t0)
 
         WAIT_RETIRED 40
         li      s1, 0
