@@ -563,10 +563,12 @@ def scenario_jump(bench, rng):
         ctx = rng.randint(0, CONTEXTS - 1)
         taps = rng.choice([X_POLY, Y_POLY, (1 << 24) | (1 << 2), rng.randint(1, LFSR_MASK)])
         n = rng.randint(0, 1 << 20)
+        taps_b = rng.choice([Y_POLY, rng.randint(1, LFSR_MASK)])
         racing = [(POLY_A, taps), (JUMP_A, poly_pow_x(n, full_poly(taps))),
+                  (POLY_B, taps_b), (JUMP_B, poly_pow_x(n, full_poly(taps_b))),
                   (CFG, rng.randint(0, 31)), (STATE_A, rng.randint(0, LFSR_MASK))]
         rng.shuffle(racing)
-        for reg, value in racing[:rng.randint(1, 4)]:
+        for reg, value in racing[:rng.randint(1, 6)]:
             bench.write(ctx, reg, value, rng.randint(0, 4))
         bench.write(ctx, JUMP_N, n, rng.randint(0, 4))
         if rng.random() < 0.5:
