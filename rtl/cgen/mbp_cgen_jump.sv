@@ -9,17 +9,21 @@ module mbp_cgen_jump
     input logic clk_i,
     input logic rst_ni,
 
-    // Jump written in this cycle
-    input logic              start_i,
-    input logic  [CTX_W-1:0] ctx_i,
-    input ovsf_t             chips_i,
+    // Jump written in this cycle, with its context's settings written up to
+    // two cycles before
+    input logic                  start_i,
+    input logic      [CTX_W-1:0] ctx_i,
+    input ovsf_t                 chips_i,
+    input jump_src_t             src_a_i,
+    input jump_src_t             src_b_i,
+    input lfsr_t                 jump_a_i,
+    input lfsr_t                 jump_b_i,
 
-    // Settings of the planned context as written before its jump
-    output logic      [CTX_W-1:0] plan_ctx_o,
-    input  jump_src_t             src_a_i,
-    input  jump_src_t             src_b_i,
-    input  lfsr_t                 jump_a_i,
-    input  lfsr_t                 jump_b_i,
+    // Inverse series of a polynomial written in the cycle before the jump,
+    // which is ready one cycle after the jump's write
+    input logic    series_late_a_i,
+    input logic    series_late_b_i,
+    input series_t late_series_i,
 
     // Landing, on the state and step of that cycle
     input  logic                     advance_i,
@@ -50,9 +54,36 @@ module mbp_cgen_jump
   // ==========================================================================
   // Write cycle
   // ==========================================================================
-  logic              plan_valid_q;
-  logic  [CTX_W-1:0] plan_ctx_q;
-  ovsf_t             plan_chips_q;
+  // J and q are aligned so that bit d-1 sits at the top bit
+  typedef struct packed {
+    lfsr_t   jump_top;
+    lfsr_t   q_top;
+    lfsr_t   low;
+    shift_t  shift;
+    logic    fib;
+    logic    hold;
+    series_t series;
+  } jump_prep_t;
+
+  function automatic jump_prep_t prepare(input jump_src_t src, input lfsr_t jump);
+    jump_prep_t result;
+    result.jump_top = (jump & src.low) << src.shift;
+    result.q_top    = aligned_q(src.poly, src.low, src.shift);
+    result.low      = src.low;
+    result.shift    = src.shift;
+    result.fib      = src.fib;
+    result.hold     = !src.low[0];
+    result.series   = src.series;
+    return result;
+  endfunction
+
+  logic                   plan_valid_q;
+  logic       [CTX_W-1:0] plan_ctx_q;
+  ovsf_t                  plan_chips_q;
+  jump_prep_t             prep_a_q;
+  jump_prep_t             prep_b_q;
+  logic                   series_late_a_q;
+  logic                   series_late_b_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -64,47 +95,81 @@ module mbp_cgen_jump
 
   always_ff @(posedge clk_i) begin
     if (start_i) begin
-      plan_ctx_q   <= ctx_i;
-      plan_chips_q <= chips_i;
+      plan_ctx_q      <= ctx_i;
+      plan_chips_q    <= chips_i;
+      prep_a_q        <= prepare(src_a_i, jump_a_i);
+      prep_b_q        <= prepare(src_b_i, jump_b_i);
+      series_late_a_q <= series_late_a_i;
+      series_late_b_q <= series_late_b_i;
     end
   end
 
-  assign plan_ctx_o = plan_ctx_q;
+  // A series still on its way in the write cycle is taken now
+  jump_prep_t prep_a;
+  jump_prep_t prep_b;
+
+  always_comb begin
+    prep_a = prep_a_q;
+    prep_b = prep_b_q;
+    if (series_late_a_q) prep_a.series = late_series_i;
+    if (series_late_b_q) prep_b.series = late_series_i;
+  end
 
   // ==========================================================================
   // Rows G(r) = x^r J mod p, in the next cycle
   // ==========================================================================
 
-  // The rows are built with bit d-1 moved to the top bit. Row r+1 is row r
-  // shifted, plus q when the top bit of row r was set, so the top bits obey
-  // t(r) = J(24-r) + sum of q(25-k) t(r-k). Their series is J's times the
-  // polynomial's inverse series, and every row bit is a sum of them.
-  function automatic jump_plan_t plan(input jump_src_t src, input lfsr_t jump);
+  // Row r+1 is row r shifted, plus q when the top bit of row r was set, so
+  // the top bits obey t(r) = J(24-r) + sum of q(25-k) t(r-k). Their series
+  // is J's times the polynomial's inverse series.
+
+  // Row bit (r, b) sums t(i) q(b-r+1+i) over i < r, so the bits of one
+  // diagonal b-r are the prefix sums of one sequence. A prefix network per
+  // diagonal keeps each top bit driving one gate per diagonal.
+  localparam int DIAG_LO = 1 - int'(ROWS);
+  localparam int DIAG_HI = WIDTH;
+
+  function automatic series_t prefix_sum(input series_t terms);
+    series_t sums;
+    sums = terms;
+    for (int level = 0; (1 << level) < SERIES_W; level++) begin
+      for (int i = 0; i < SERIES_W; i++) begin
+        if (((i >> level) & 1) != 0) sums[i] ^= sums[((i>>level)<<level)-1];
+      end
+    end
+    return sums;
+  endfunction
+
+  function automatic jump_plan_t plan(input jump_prep_t prep);
     jump_plan_t result;
     lfsr_t      q_top;
     lfsr_t      jump_top;
     series_t    jump_series;
     series_t    tops;
     series_t    terms;
-    q_top    = aligned_q(src.poly, src.low, src.shift);
-    jump_top = (jump & src.low) << src.shift;
+    series_t    sums;
+    q_top    = prep.q_top;
+    jump_top = prep.jump_top;
     for (int r = 0; r < SERIES_W; r++) begin
       jump_series[r] = (WIDTH - 1 - r >= 0) ? jump_top[WIDTH-1-r] : 1'b0;
     end
-    tops = series_mul(jump_series, src.series);
+    tops = series_mul(jump_series, prep.series);
     for (int r = 0; r < ROWS; r++) begin
-      for (int b = 0; b < WIDTH; b++) begin
-        terms = '0;
-        for (int i = 0; i < r; i++) begin
-          if (b - r + 1 + i >= 0 && b - r + 1 + i < WIDTH) terms[i] = tops[i] && q_top[b-r+1+i];
-        end
-        result.rows[r][b] = ((b - r >= 0) ? jump_top[b-r] : 1'b0) ^ (^terms);
+      for (int b = 0; b < WIDTH; b++) result.rows[r][b] = (b - r >= 0) ? jump_top[b-r] : 1'b0;
+    end
+    for (int u = DIAG_LO; u <= DIAG_HI; u++) begin
+      for (int i = 0; i < SERIES_W; i++) begin
+        terms[i] = (u + i >= 0 && u + i < WIDTH) ? (tops[i] && q_top[u+i]) : 1'b0;
+      end
+      sums = prefix_sum(terms);
+      for (int r = 1; r < ROWS; r++) begin
+        if (u + r - 1 >= 0 && u + r - 1 < WIDTH) result.rows[r][u+r-1] ^= sums[r-1];
       end
     end
-    result.low   = src.low;
-    result.shift = src.shift;
-    result.fib   = src.fib;
-    result.hold  = !src.low[0];
+    result.low   = prep.low;
+    result.shift = prep.shift;
+    result.fib   = prep.fib;
+    result.hold  = prep.hold;
     return result;
   endfunction
 
@@ -126,8 +191,8 @@ module mbp_cgen_jump
     if (plan_valid_q) begin
       land_ctx_q   <= plan_ctx_q;
       land_chips_q <= plan_chips_q;
-      plan_a_q     <= plan(src_a_i, jump_a_i);
-      plan_b_q     <= plan(src_b_i, jump_b_i);
+      plan_a_q     <= plan(prep_a);
+      plan_b_q     <= plan(prep_b);
     end
   end
 
@@ -158,7 +223,7 @@ module mbp_cgen_jump
       end
     end
     in = plan_in.fib ? (state << plan_in.shift) : state;
-    for (int unsigned r = 0; r < LFSR_W; r++) out[r] = ^(matrix[r] & in);
+    for (int unsigned r = 0; r < LFSR_W; r++) out[r] = parity_lfsr(matrix[r] & in);
     out = plan_in.fib ? out : (out >> plan_in.shift);
     return plan_in.hold ? state : out;
   endfunction
