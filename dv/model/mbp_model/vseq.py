@@ -550,9 +550,10 @@ class AluCluster(ClusterPort):
                     for lane in range(calu.LANES):
                         accumulators.add(lane, index, calu.rotate(calu.unpack(line[lane]), codes[index]))
             else:
-                lanes = [(n % 4, load("A", n))]
+                lane = n % operation.per_step
+                lanes = [(lane, load("A", n))]
                 if mode == calu.LOAD_TWO:
-                    lanes.append((4 + n % 4, load("B", n)))
+                    lanes.append((4 + lane, load("B", n)))
                 for lane, word in lanes:
                     sample = calu.unpack(word)
                     for index in range(calu.ACCUMULATORS):
