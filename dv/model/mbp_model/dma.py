@@ -257,6 +257,7 @@ class Dma(RegisterDevice):
         for item in self.walk:
             for offset in range(item.offset, item.offset + SAMPLES_PER_ROW * item.rows):
                 self.banks.write(item.bank, offset, None)
+                self.banks.generators[item.bank] = None
         if self.status & STATUS_DONE:
             self.raise_event(IRQ_DMA_ERROR, cycle)
         self.stopping = True
@@ -296,6 +297,7 @@ class Dma(RegisterDevice):
                 value = self.memory.row(system)
                 for sample in range(SAMPLES_PER_ROW):
                     self.banks.write(bank, offset + sample, (value >> (32 * sample)) & MASK32)
+                    self.banks.generators[bank] = None
                 self.banks.count(bank, SAMPLES_PER_ROW, cycle + 1, True)
             else:
                 if self.memory.error(system) != RESP_OKAY:
@@ -305,6 +307,7 @@ class Dma(RegisterDevice):
                     if not self.banks.known(bank, offset + sample):
                         raise DmaModelError(f"SAVE of bank {bank} offset {offset + sample}, never written")
                     value |= self.banks.read(bank, offset + sample) << (32 * sample)
+                    self.banks.generators[bank] = None
                 self.memory.write_row(system, value)
                 self.banks.count(bank, SAMPLES_PER_ROW, cycle + 1, False)
         return CAUSE_NONE

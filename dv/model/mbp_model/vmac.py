@@ -219,9 +219,11 @@ class MacCluster(AluCluster):
 
         streams = operation.streams
 
+        read_offsets, store_offsets = self.stream_offsets(operation)
+
         def load(name, n):
             stream = streams[name]
-            return banks.read(stream.bank, stream.offset(n))
+            return banks.read(stream.bank, read_offsets[name].get(n, stream.offset(n)))
 
         op = operation.op
         results = {}
@@ -250,9 +252,9 @@ class MacCluster(AluCluster):
                 continue
             if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
                 continue
-            for index in access.elements:
+            for place, index in enumerate(access.elements):
                 if index in results:
-                    banks.write(access.bank, streams["S"].offset(index), results[index])
+                    banks.write(access.bank, store_offsets[(id(access), place)], results[index])
 
         if cut is None or operation.retire <= cut + 1:
             self.retires.append((operation.retire, operation.entry.pc))

@@ -469,6 +469,43 @@ class AluCluster(ClusterPort):
             if self.operations[self.finished_upto] is operation:
                 self.finished_upto += 1
 
+    def stream_offsets(self, operation):
+        """Offsets of the elements that the operation's steps reach, through the banks' generators.
+
+        A refused step makes no access and leaves its bank's generator alone,
+        so the later steps of a cut operation continue from where that
+        generator stands, which may be another stream. Returns the read
+        offsets by stream and element, and the store offsets by access and
+        place in the step.
+        """
+        cut = operation.cut
+        generators = self.banks.generators
+        reads = {name: {} for name in operation.streams}
+        stores = {}
+        opened = set()
+        for access in sorted(operation.reads + operation.stores, key=lambda item: item.cycle):
+            if cut is not None and access.cycle > cut:
+                continue
+            name = access.port if access.kind == "read" else "S"
+            first = name not in opened
+            opened.add(name)
+            if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
+                continue
+            if first:
+                generators[access.bank] = [operation.streams[name], 0]
+            state = generators[access.bank]
+            if state is None:
+                raise UnsupportedError(f"a step of {operation.entry.pc:#x} continues a DMA stream on bank {access.bank}")
+            stream, position = state
+            for place, element in enumerate(access.elements):
+                offset = stream.offset(position + place)
+                if access.kind == "read":
+                    reads[name][element] = offset
+                else:
+                    stores[(id(access), place)] = offset
+            state[1] = position + len(access.elements)
+        return reads, stores
+
     def stored(self, operation, access):
         return operation.cut is None or access.cycle <= operation.cut
 
@@ -495,9 +532,11 @@ class AluCluster(ClusterPort):
         codes = [(code_word >> (3 * index)) & 7 for index in range(calu.ACCUMULATORS)]
         results = {}
 
+        read_offsets, store_offsets = self.stream_offsets(operation)
+
         def load(name, n):
             stream = streams[name]
-            return banks.read(stream.bank, stream.offset(n))
+            return banks.read(stream.bank, read_offsets[name].get(n, stream.offset(n)))
 
         if operation.op == calu.OP_CORR:
             results = self.correlate(operation, codes, load, used)
@@ -514,9 +553,9 @@ class AluCluster(ClusterPort):
                 continue
             if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
                 continue
-            for n in access.elements:
+            for place, n in enumerate(access.elements):
                 if n in results:
-                    banks.write(access.bank, streams["S"].offset(n), results[n])
+                    banks.write(access.bank, store_offsets[(id(access), place)], results[n])
 
         # The operation that made the refused step retires too when its
         # retire cycle is not after F+1.

@@ -90,12 +90,65 @@ def probes(generator):
     return ["        li      t0, MBP_VMAC_RES_STATUS", "        lw      t1, 0(t0)"]
 
 
+def bank_take(generator):
+    """Lend one MAC bank to the DMA for a few cycles, which can refuse steps in flight."""
+    bank = generator.choice(list(MAC_BANKS))
+    lines = [f"        OWN     MBP_OWN_TRANSFER, {bank}, MBP_OWNER_MAC, MBP_OWNER_DMA"]
+    lines += ["        nop"] * generator.randrange(0, 12)
+    lines.append(f"        OWN     MBP_OWN_TRANSFER, {bank}, MBP_OWNER_DMA, MBP_OWNER_MAC")
+    return ["# MAC bank lent to the DMA"] + lines
+
+
+# Faults are taken as interrupts, and pushes they drop trap as illegal. The
+# handler keeps to s9 to s11, so the program's registers survive.
+FAULT_SETUP = [
+    "        la      t0, handler",
+    "        csrw    mtvec, t0",
+    "        li      t0, 0x20000",
+    "        csrs    mie, t0",
+    "        csrsi   mstatus, 8",
+    "",
+]
+
+IDLE_WAIT = [
+    "        li      t0, MBP_VSEQ_STATUS(MBP_VMAC_BASE)",
+    "1:      lw      t1, 0(t0)",
+    "        andi    t1, t1, 3",
+    "        bnez    t1, 1b",
+    "        li      t0, MBP_VSEQ_STATUS(MBP_VALU_BASE)",
+    "2:      lw      t1, 0(t0)",
+    "        andi    t1, t1, 3",
+    "        bnez    t1, 2b",
+    "        csrci   mstatus, 8",
+    "        li      t0, MBP_VSEQ_RETIRED(MBP_VMAC_BASE)",
+    "        lw      t1, 0(t0)",
+]
+
+HANDLER = [
+    "# Clear the MAC fault; step over an instruction that trapped",
+    "handler:",
+    "        csrr    s9, mcause",
+    "        bltz    s9, 1f",
+    "        csrr    s10, mepc",
+    "        addi    s10, s10, 4",
+    "        csrw    mepc, s10",
+    "1:      li      s10, MBP_VSEQ_CTRL(MBP_VMAC_BASE)",
+    "        li      s11, MBP_VSEQ_CTRL_CLEAR",
+    "        sw      s11, 0(s10)",
+    "        li      s10, MBP_VSEQ_FAULT_PC(MBP_VMAC_BASE)",
+    "        lw      s11, 0(s10)",
+    "        mret",
+    "",
+]
+
+
 def main():
     parser = argparse.ArgumentParser(description="Write a random MAC and ALU test program and its memory setup.")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--count", type=int, default=60, help="MAC operations")
     parser.add_argument("--alu-count", type=int, default=30, help="ALU operations mixed in")
     parser.add_argument("--name", required=True, help="program name, for example top_mac_random_1")
+    parser.add_argument("--takes", type=float, default=0.0, help="chance that a MAC bank is lent to the DMA after an operation")
     args = parser.parse_args()
     generator = random.Random(args.seed)
 
@@ -113,6 +166,8 @@ def main():
         body.extend(lines)
         if generator.random() < 0.2:
             body.extend(probes(generator))
+        if args.takes and cluster == "mac" and generator.random() < args.takes:
+            body.extend(bank_take(generator))
         body.append("")
 
     banner = "# " + "=" * 76
@@ -136,11 +191,15 @@ def main():
         "        OWN_BANKS MBP_OWN_TRANSFER, 4, 7, MBP_OWNER_DMA, MBP_OWNER_MAC",
         "",
     ]
+    if args.takes:
+        program += FAULT_SETUP
     program.extend(body)
+    program += ["# Results out"]
+    if args.takes:
+        program += IDLE_WAIT
+    else:
+        program += [f"        WAIT_RETIRED {args.alu_count}", f"        WAIT_MAC_RETIRED {args.count}"]
     program += [
-        "# Results out",
-        f"        WAIT_RETIRED {args.alu_count}",
-        f"        WAIT_MAC_RETIRED {args.count}",
         "        li      t0, MBP_VSEQ_ACC_OVF(MBP_VMAC_BASE)",
         "        lw      t1, 0(t0)",
         "        li      t0, MBP_VMAC_RES_STATUS",
@@ -159,6 +218,8 @@ def main():
         "        ret",
         "",
     ]
+    if args.takes:
+        program += HANDLER
     with open(f"{args.name}.S", "w", encoding="ascii") as source:
         source.write("\n".join(program))
 
