@@ -1701,6 +1701,10 @@ command or register access.
 * A step without a descriptor continues the stream last opened on its bank
   by any port. After a hard reset each bank's generator starts at LINEAR,
   offset 0, stride 0. A BITREV step carries exactly 1 element.
+* A refused step leaves its bank's generator as it was. When the first step
+  of a stream is refused, the stream is not opened, so the operation's later
+  steps up to the fault cycle continue the stream that the bank last opened,
+  and a refused later step shifts the steps after it by its element count.
 * Read data lanes at and above the step's count are zero.
 * A write to ``XBAR_RD_COUNT`` or ``XBAR_WR_COUNT`` in cycle m sets the
   count, and samples of steps accepted in m are not counted. A read in m
