@@ -37,18 +37,16 @@ module mbp_cgen_jump
     output ovsf_t                    chips_o
 );
 
-  // Rows G(0) to G(d-1+4), so that a landing can fold in the step's advance
-  localparam int unsigned ROWS = LFSR_W + CHIPS_PER_STEP;
   localparam int WIDTH = LFSR_W;
 
-  typedef lfsr_t [ROWS-1:0] row_set_t;
-
   typedef struct packed {
-    row_set_t rows;
-    lfsr_t    low;
-    shift_t   shift;
-    logic     fib;
-    logic     hold;
+    series_t tops;
+    lfsr_t   jump_top;
+    lfsr_t   q_top;
+    lfsr_t   low;
+    shift_t  shift;
+    logic    fib;
+    logic    hold;
   } jump_plan_t;
 
   // ==========================================================================
@@ -104,72 +102,32 @@ module mbp_cgen_jump
     end
   end
 
-  // A series still on its way in the write cycle is taken now
-  jump_prep_t prep_a;
-  jump_prep_t prep_b;
-
-  always_comb begin
-    prep_a = prep_a_q;
-    prep_b = prep_b_q;
-    if (series_late_a_q) prep_a.series = late_series_i;
-    if (series_late_b_q) prep_b.series = late_series_i;
-  end
 
   // ==========================================================================
-  // Rows G(r) = x^r J mod p, in the next cycle
+  // Top bits of the rows G(r) = x^r J mod p, in the next cycle
   // ==========================================================================
 
-  // Row r+1 is row r shifted, plus q when the top bit of row r was set, so
-  // the top bits obey t(r) = J(24-r) + sum of q(25-k) t(r-k). Their series
-  // is J's times the polynomial's inverse series.
-
-  // Row bit (r, b) sums t(i) q(b-r+1+i) over i < r, so the bits of one
-  // diagonal b-r are the prefix sums of one sequence. A prefix network per
-  // diagonal keeps each top bit driving one gate per diagonal.
-  localparam int DIAG_LO = 1 - int'(ROWS);
-  localparam int DIAG_HI = WIDTH;
-
-  function automatic series_t prefix_sum(input series_t terms);
-    series_t sums;
-    sums = terms;
-    for (int level = 0; (1 << level) < SERIES_W; level++) begin
-      for (int i = 0; i < SERIES_W; i++) begin
-        if (((i >> level) & 1) != 0) sums[i] ^= sums[((i>>level)<<level)-1];
-      end
-    end
-    return sums;
-  endfunction
-
-  function automatic jump_plan_t plan(input jump_prep_t prep);
+  // With bit d-1 at the top, row r+1 is row r shifted, plus q when the top
+  // bit of row r was set. The top bits t(r) therefore obey
+  // t(r) = J(24-r) + sum of q(25-k) t(r-k), and their series is J's times
+  // the polynomial's inverse series. A series still on its way in the write
+  // cycle arrives now. Both products are formed and the late one is picked
+  // at the end, so the pick is not in series with a product.
+  function automatic jump_plan_t plan(input jump_prep_t prep, input logic series_late,
+                                      input series_t late_series);
     jump_plan_t result;
-    lfsr_t      q_top;
-    lfsr_t      jump_top;
     series_t    jump_series;
-    series_t    tops;
-    series_t    terms;
-    series_t    sums;
-    q_top    = prep.q_top;
-    jump_top = prep.jump_top;
     for (int r = 0; r < SERIES_W; r++) begin
-      jump_series[r] = (WIDTH - 1 - r >= 0) ? jump_top[WIDTH-1-r] : 1'b0;
+      jump_series[r] = (WIDTH - 1 - r >= 0) ? prep.jump_top[WIDTH-1-r] : 1'b0;
     end
-    tops = series_mul(jump_series, prep.series);
-    for (int r = 0; r < ROWS; r++) begin
-      for (int b = 0; b < WIDTH; b++) result.rows[r][b] = (b - r >= 0) ? jump_top[b-r] : 1'b0;
-    end
-    for (int u = DIAG_LO; u <= DIAG_HI; u++) begin
-      for (int i = 0; i < SERIES_W; i++) begin
-        terms[i] = (u + i >= 0 && u + i < WIDTH) ? (tops[i] && q_top[u+i]) : 1'b0;
-      end
-      sums = prefix_sum(terms);
-      for (int r = 1; r < ROWS; r++) begin
-        if (u + r - 1 >= 0 && u + r - 1 < WIDTH) result.rows[r][u+r-1] ^= sums[r-1];
-      end
-    end
-    result.low   = prep.low;
+    result.tops = series_late ? series_mul(jump_series, late_series) :
+        series_mul(jump_series, prep.series);
+    result.jump_top = prep.jump_top;
+    result.q_top = prep.q_top;
+    result.low = prep.low;
     result.shift = prep.shift;
-    result.fib   = prep.fib;
-    result.hold  = prep.hold;
+    result.fib = prep.fib;
+    result.hold = prep.hold;
     return result;
   endfunction
 
@@ -191,8 +149,8 @@ module mbp_cgen_jump
     if (plan_valid_q) begin
       land_ctx_q   <= plan_ctx_q;
       land_chips_q <= plan_chips_q;
-      plan_a_q     <= plan(prep_a);
-      plan_b_q     <= plan(prep_b);
+      plan_a_q     <= plan(prep_a_q, series_late_a_q, late_series_i);
+      plan_b_q     <= plan(prep_b_q, series_late_b_q, late_series_i);
     end
   end
 
@@ -200,32 +158,105 @@ module mbp_cgen_jump
   // Landing
   // ==========================================================================
 
-  // Advancing by c chips and jumping commute, and both together take the
-  // rows G(i+c). A Fibonacci bit r is the parity of its row with the state,
-  // a Galois state sums the rows of its set bits, so it takes the
-  // transposed matrix. Rows and columns at and above d are cleared.
+  // Row r is G(r) = (J << r) + sum over k < r of t(k) (q << (r-1-k)), each
+  // term cut to 25 bits. Advancing by c chips and jumping commute, and both
+  // together take the rows G(i+c). The rows are never formed: the state is
+  // correlated with J, q and the top bits directly, which leaves sums of
+  // products and no chain.
+  localparam int unsigned SUMS = LFSR_W + CHIPS_PER_STEP;
+
+  typedef logic [SUMS-1:0] sums_t;
+
+  typedef struct packed {
+    series_t tops;
+    lfsr_t   jump_top;
+    lfsr_t   q_top;
+    lfsr_t   low;
+    shift_t  shift;
+  } land_op_t;
+
+  // Fibonacci bit r is the parity of G(r+c) with the state aligned to the top
+  function automatic lfsr_t land_fibonacci(
+      input land_op_t plan_in, input logic [STEP_COUNT_W-1:0] chips, input lfsr_t state);
+    lfsr_t   aligned;
+    sums_t   with_jump;
+    series_t with_q;
+    series_t terms;
+    sums_t   whole;
+    lfsr_t   out;
+    aligned = state << plan_in.shift;
+    for (int r = 0; r < SUMS; r++) with_jump[r] = parity_lfsr(plan_in.jump_top & (aligned >> r));
+    for (int m = 0; m < SERIES_W; m++) with_q[m] = parity_lfsr(plan_in.q_top & (aligned >> m));
+    for (int r = 0; r < SUMS; r++) begin
+      terms = '0;
+      for (int k = 0; k < r; k++) terms[k] = plan_in.tops[k] && with_q[r-1-k];
+      whole[r] = with_jump[r] ^ parity(PARITY_W'(terms));
+    end
+    for (int r = 0; r < WIDTH; r++) begin
+      out[r] = whole[r];
+      for (int c = 1; c <= int'(CHIPS_PER_STEP); c++) begin
+        if (chips == STEP_COUNT_W'(c)) out[r] = whole[r+c];
+      end
+    end
+    return out & plan_in.low;
+  endfunction
+
+  // A Galois state sums G(i+c) over its set bits i below d
+  function automatic lfsr_t land_galois(input land_op_t plan_in,
+                                        input logic [STEP_COUNT_W-1:0] chips, input lfsr_t state);
+    localparam int LAG_LO = -int'(CHIPS_PER_STEP) + 1;
+    lfsr_t                    kept;
+    lfsr_t                    with_jump;
+    logic    [WIDTH-LAG_LO:0] with_tops;
+    lfsr_t                    picked;
+    lfsr_t                    picked_jump;
+    series_t                  terms;
+    lfsr_t                    out;
+    kept = state & plan_in.low;
+
+    // Product of the state with J, and its correlation with the top bits
+    for (int n = 0; n < WIDTH; n++) begin
+      terms = '0;
+      for (int i = 0; i <= n; i++) terms[i] = kept[i] && plan_in.jump_top[n-i];
+      with_jump[n] = parity(PARITY_W'(terms));
+    end
+    for (int n = LAG_LO; n <= WIDTH; n++) begin
+      terms = '0;
+      for (int k = 0; k < SERIES_W; k++) begin
+        if (n + k >= 0 && n + k < WIDTH) terms[k] = kept[n+k] && plan_in.tops[k];
+      end
+      with_tops[n-LAG_LO] = parity(PARITY_W'(terms));
+    end
+
+    // The step's count moves both by c
+    for (int b = 0; b < WIDTH; b++) begin
+      picked[b]      = with_tops[b+1-LAG_LO];
+      picked_jump[b] = with_jump[b];
+      for (int c = 1; c <= int'(CHIPS_PER_STEP); c++) begin
+        if (chips == STEP_COUNT_W'(c)) begin
+          picked[b]      = with_tops[b+1-c-LAG_LO];
+          picked_jump[b] = (b - c >= 0) ? with_jump[b-c] : 1'b0;
+        end
+      end
+    end
+    for (int b = 0; b < WIDTH; b++) begin
+      terms = '0;
+      for (int m = 0; m <= b; m++) terms[m] = picked[m] && plan_in.q_top[b-m];
+      out[b] = picked_jump[b] ^ parity(PARITY_W'(terms));
+    end
+    return out >> plan_in.shift;
+  endfunction
+
   function automatic lfsr_t land(input jump_plan_t plan_in, input logic [STEP_COUNT_W-1:0] chips,
                                  input lfsr_t state);
-    jump_rows_t picked;
-    jump_rows_t matrix;
-    lfsr_t      in;
-    lfsr_t      out;
-    for (int unsigned i = 0; i < LFSR_W; i++) begin
-      picked[i] = plan_in.rows[i];
-      for (int unsigned c = 1; c <= CHIPS_PER_STEP; c++) begin
-        if (chips == STEP_COUNT_W'(c)) picked[i] = plan_in.rows[i+c];
-      end
-      if (!plan_in.low[i]) picked[i] = '0;
-    end
-    for (int unsigned r = 0; r < LFSR_W; r++) begin
-      for (int unsigned b = 0; b < LFSR_W; b++) begin
-        matrix[r][b] = plan_in.fib ? picked[r][b] : picked[b][r];
-      end
-    end
-    in = plan_in.fib ? (state << plan_in.shift) : state;
-    for (int unsigned r = 0; r < LFSR_W; r++) out[r] = parity_lfsr(matrix[r] & in);
-    out = plan_in.fib ? out : (out >> plan_in.shift);
-    return plan_in.hold ? state : out;
+    land_op_t operand;
+    operand.tops     = plan_in.tops;
+    operand.jump_top = plan_in.jump_top;
+    operand.q_top    = plan_in.q_top;
+    operand.low      = plan_in.low;
+    operand.shift    = plan_in.shift;
+    if (plan_in.hold) return state;
+    return plan_in.fib ? land_fibonacci(operand, chips, state) : land_galois(operand, chips, state);
   endfunction
 
   logic [STEP_COUNT_W-1:0] step_chips;
