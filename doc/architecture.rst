@@ -136,17 +136,17 @@ settings. Reads and jumps look through the two pipeline registers for the
 settings written in the two cycles before.
 
 A jump takes three stages. In the write cycle the context's polynomials,
-forms and jump registers are captured. In the next cycle J is shifted so
-that bit d-1 sits at the top, and the rows G(0) to G(d+3) are formed. The
-top bits of the rows obey a linear recurrence in the polynomial's
-coefficients, so they are the product of J with the inverse power series
-of the reversed polynomial. A polynomial write forms that series by five
-Newton steps (g = f g^2) on its way through the write pipeline, so no
-serial chain of 28 steps is left in a jump. Every row bit is then a sum of
-top bits. In the landing cycle the step's count c picks the rows G(i+c),
-and one 25 x 25 matrix, transposed for the Galois form, maps the state to
-its landing place. Advancing and jumping commute, so the landing takes the
-place of that cycle's advance.
+forms and jump registers are captured, and J and q are shifted so that bit
+d-1 sits at the top. The top bits of the rows G(r) obey a linear recurrence
+in the polynomial's coefficients, so they are the product of J with the
+inverse power series of the reversed polynomial. A polynomial write forms
+that series by five Newton steps (g = f g^2) on its way through the write
+pipeline, and the jump's second stage forms the top bits as one product.
+A row is J shifted plus q shifted once for every set top bit above it, so
+in the landing cycle the state is correlated with J, q and the top bits
+directly, and the rows themselves are never formed. The step's count c
+picks the rows G(i+c): advancing and jumping commute, so the landing takes
+the place of that cycle's advance.
 
 Parities on these paths are written as balanced trees, because synthesis
 keeps the order in which an XOR reduction is written.

@@ -11,9 +11,8 @@ bind mbp_cgen mbp_cgen_chk u_cgen_chk (
     .write_1_i   (write_1_q),
     .write_2_i   (write_2_q),
     .jump_start_i(jump_start),
-    .prep_valid_i(u_jump.plan_valid_q),
-    .land_i      (land),
-    .land_ctx_i  (land_ctx)
+    .plan_valid_i(u_jump.plan_valid_q),
+    .land_sel_i  (land_sel)
 );
 
 bind mbp_cgen_ctx mbp_cgen_ctx_chk u_cgen_ctx_chk (

@@ -15,12 +15,11 @@ module mbp_cgen_chk
     input code_t [     NUM_CTX-1:0][CHIPS_PER_STEP-1:0] chip_i,
 
     // Write and jump pipeline
-    input cwrite_t             write_1_i,
-    input cwrite_t             write_2_i,
-    input logic                jump_start_i,
-    input logic                prep_valid_i,
-    input logic                land_i,
-    input logic    [CTX_W-1:0] land_ctx_i
+    input cwrite_t               write_1_i,
+    input cwrite_t               write_2_i,
+    input logic                  jump_start_i,
+    input logic                  plan_valid_i,
+    input logic    [NUM_CTX-1:0] land_sel_i
 );
 
   // ==========================================================================
@@ -47,23 +46,25 @@ module mbp_cgen_chk
 
   jump_follows_write :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      jump_start_i |=> prep_valid_i && write_1_i.valid && (write_1_i.creg == CREG_JUMP_N))
-  else $error("cgen: jump preparation without its write");
+      jump_start_i |=> plan_valid_i && write_1_i.valid && (write_1_i.creg == CREG_JUMP_N))
+  else $error("cgen: jump planned without its write");
 
   jump_lands :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) prep_valid_i |=> land_i)
-  else $error("cgen: jump rows built but not landed");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) plan_valid_i |=> $onehot(land_sel_i))
+  else $error("cgen: jump planned but not landed on one context");
 
-  land_after_rows :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) land_i |-> $past(prep_valid_i))
-  else $error("cgen: jump landed without rows");
+  land_after_plan :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (land_sel_i != '0) |-> $past(
+      plan_valid_i
+  ))
+  else $error("cgen: jump landed without a plan");
 
   // A landing replaces the advanced state, so no state write may reach the
   // same context in that cycle
   land_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      land_i |-> !(write_2_i.valid && (write_2_i.ctx == land_ctx_i) &&
-                   (write_2_i.creg inside {CREG_STATE_A, CREG_STATE_B, CREG_OVSF})))
-  else $error("cgen: jump landing and state write on context %0d", land_ctx_i);
+      (land_sel_i != '0) |-> !(write_2_i.valid && land_sel_i[write_2_i.ctx] &&
+                                (write_2_i.creg inside {CREG_STATE_A, CREG_STATE_B, CREG_OVSF})))
+  else $error("cgen: jump landing and state write on one context");
 
 endmodule

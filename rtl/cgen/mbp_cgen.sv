@@ -123,8 +123,9 @@ module mbp_cgen
   lfsr_t    [NUM_CTX-1:0] state_b;
   ovsf_t    [NUM_CTX-1:0] counter;
 
-  logic                   land;
-  logic     [  CTX_W-1:0] land_ctx;
+  logic     [NUM_CTX-1:0] land_sel;
+  lfsr_t                  land_from_a;
+  lfsr_t                  land_from_b;
   lfsr_t                  land_a;
   lfsr_t                  land_b;
   ovsf_t                  land_chips;
@@ -141,7 +142,7 @@ module mbp_cgen
         .write_low_i   (write_2_q.low),
         .write_shift_i (write_2_q.shift),
         .write_series_i(write_2_series_q),
-        .jump_i        (land && (land_ctx == CTX_W'(c))),
+        .jump_i        (land_sel[c]),
         .jump_state_a_i(land_a),
         .jump_state_b_i(land_b),
         .jump_chips_i  (land_chips),
@@ -254,6 +255,16 @@ module mbp_cgen
     end
   end
 
+  // The landing context is one-hot, so its state is picked by one AND-OR
+  always_comb begin
+    land_from_a = '0;
+    land_from_b = '0;
+    for (int unsigned c = 0; c < NUM_CTX; c++) begin
+      land_from_a |= state_a[c] & {LFSR_W{land_sel[c]}};
+      land_from_b |= state_b[c] & {LFSR_W{land_sel[c]}};
+    end
+  end
+
   mbp_cgen_jump u_jump (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -269,10 +280,9 @@ module mbp_cgen
       .late_series_i  (write_2_series_q),
       .advance_i      (code.advance),
       .count_i        (code.count),
-      .land_o         (land),
-      .land_ctx_o     (land_ctx),
-      .state_a_i      (state_a[land_ctx]),
-      .state_b_i      (state_b[land_ctx]),
+      .land_sel_o     (land_sel),
+      .state_a_i      (land_from_a),
+      .state_b_i      (land_from_b),
       .state_a_o      (land_a),
       .state_b_o      (land_b),
       .chips_o        (land_chips)

@@ -28,8 +28,7 @@ module mbp_cgen_jump
     // Landing, on the state and step of that cycle
     input  logic                     advance_i,
     input  logic  [STEP_COUNT_W-1:0] count_i,
-    output logic                     land_o,
-    output logic  [       CTX_W-1:0] land_ctx_o,
+    output logic  [     NUM_CTX-1:0] land_sel_o,
     input  lfsr_t                    state_a_i,
     input  lfsr_t                    state_b_i,
     output lfsr_t                    state_a_o,
@@ -41,10 +40,9 @@ module mbp_cgen_jump
 
   typedef struct packed {
     series_t tops;
-    lfsr_t   jump_top;
-    lfsr_t   q_top;
+    lfsr_t   jump;
+    lfsr_t   q;
     lfsr_t   low;
-    shift_t  shift;
     logic    fib;
     logic    hold;
   } jump_plan_t;
@@ -52,12 +50,13 @@ module mbp_cgen_jump
   // ==========================================================================
   // Write cycle
   // ==========================================================================
-  // J and q are aligned so that bit d-1 sits at the top bit
+  // The top bits of the rows need J with bit d-1 at the top bit. The
+  // landing works on J and q as they are.
   typedef struct packed {
     lfsr_t   jump_top;
-    lfsr_t   q_top;
+    lfsr_t   jump;
+    lfsr_t   q;
     lfsr_t   low;
-    shift_t  shift;
     logic    fib;
     logic    hold;
     series_t series;
@@ -66,9 +65,9 @@ module mbp_cgen_jump
   function automatic jump_prep_t prepare(input jump_src_t src, input lfsr_t jump);
     jump_prep_t result;
     result.jump_top = (jump & src.low) << src.shift;
-    result.q_top    = aligned_q(src.poly, src.low, src.shift);
+    result.jump     = jump & src.low;
+    result.q        = low_part(src.poly, src.low);
     result.low      = src.low;
-    result.shift    = src.shift;
     result.fib      = src.fib;
     result.hold     = !src.low[0];
     result.series   = src.series;
@@ -122,32 +121,29 @@ module mbp_cgen_jump
     end
     result.tops = series_late ? series_mul(jump_series, late_series) :
         series_mul(jump_series, prep.series);
-    result.jump_top = prep.jump_top;
-    result.q_top = prep.q_top;
+    result.jump = prep.jump;
+    result.q = prep.q;
     result.low = prep.low;
-    result.shift = prep.shift;
     result.fib = prep.fib;
     result.hold = prep.hold;
     return result;
   endfunction
 
-  logic                   land_q;
-  logic       [CTX_W-1:0] land_ctx_q;
-  ovsf_t                  land_chips_q;
-  jump_plan_t             plan_a_q;
-  jump_plan_t             plan_b_q;
+  logic       [NUM_CTX-1:0] land_sel_q;
+  ovsf_t                    land_chips_q;
+  jump_plan_t               plan_a_q;
+  jump_plan_t               plan_b_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      land_q <= 1'b0;
+      land_sel_q <= '0;
     end else begin
-      land_q <= plan_valid_q;
+      land_sel_q <= plan_valid_q ? (NUM_CTX'(1) << plan_ctx_q) : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (plan_valid_q) begin
-      land_ctx_q   <= plan_ctx_q;
       land_chips_q <= plan_chips_q;
       plan_a_q     <= plan(prep_a_q, series_late_a_q, late_series_i);
       plan_b_q     <= plan(prep_b_q, series_late_b_q, late_series_i);
@@ -158,35 +154,36 @@ module mbp_cgen_jump
   // Landing
   // ==========================================================================
 
-  // Row r is G(r) = (J << r) + sum over k < r of t(k) (q << (r-1-k)), each
-  // term cut to 25 bits. Advancing by c chips and jumping commute, and both
-  // together take the rows G(i+c). The rows are never formed: the state is
-  // correlated with J, q and the top bits directly, which leaves sums of
-  // products and no chain.
+  // With bit d-1 at the top, row r is G(r) = (J << r) + sum over k < r of
+  // t(k) (q << (r-1-k)), each term cut to 25 bits. Advancing by c chips and
+  // jumping commute, and both together take the rows G(i+c). The rows are
+  // never formed: the state is correlated with J, q and the top bits
+  // directly, which leaves sums of products and no chain. Shifting J, q and
+  // the state alike by the alignment changes none of these sums, so the
+  // landing works unaligned.
   localparam int unsigned SUMS = LFSR_W + CHIPS_PER_STEP;
 
   typedef logic [SUMS-1:0] sums_t;
 
   typedef struct packed {
     series_t tops;
-    lfsr_t   jump_top;
-    lfsr_t   q_top;
+    lfsr_t   jump;
+    lfsr_t   q;
     lfsr_t   low;
-    shift_t  shift;
   } land_op_t;
 
-  // Fibonacci bit r is the parity of G(r+c) with the state aligned to the top
+  // Fibonacci bit r is the parity of row r+c with the state
   function automatic lfsr_t land_fibonacci(
       input land_op_t plan_in, input logic [STEP_COUNT_W-1:0] chips, input lfsr_t state);
-    lfsr_t   aligned;
+    lfsr_t   kept;
     sums_t   with_jump;
     series_t with_q;
     series_t terms;
     sums_t   whole;
     lfsr_t   out;
-    aligned = state << plan_in.shift;
-    for (int r = 0; r < SUMS; r++) with_jump[r] = parity_lfsr(plan_in.jump_top & (aligned >> r));
-    for (int m = 0; m < SERIES_W; m++) with_q[m] = parity_lfsr(plan_in.q_top & (aligned >> m));
+    kept = state & plan_in.low;
+    for (int r = 0; r < SUMS; r++) with_jump[r] = parity_lfsr(plan_in.jump & (kept >> r));
+    for (int m = 0; m < SERIES_W; m++) with_q[m] = parity_lfsr(plan_in.q & (kept >> m));
     for (int r = 0; r < SUMS; r++) begin
       terms = '0;
       for (int k = 0; k < r; k++) terms[k] = plan_in.tops[k] && with_q[r-1-k];
@@ -201,7 +198,7 @@ module mbp_cgen_jump
     return out & plan_in.low;
   endfunction
 
-  // A Galois state sums G(i+c) over its set bits i below d
+  // A Galois state sums rows i+c over its set bits i below d
   function automatic lfsr_t land_galois(input land_op_t plan_in,
                                         input logic [STEP_COUNT_W-1:0] chips, input lfsr_t state);
     localparam int LAG_LO = -int'(CHIPS_PER_STEP) + 1;
@@ -217,7 +214,7 @@ module mbp_cgen_jump
     // Product of the state with J, and its correlation with the top bits
     for (int n = 0; n < WIDTH; n++) begin
       terms = '0;
-      for (int i = 0; i <= n; i++) terms[i] = kept[i] && plan_in.jump_top[n-i];
+      for (int i = 0; i <= n; i++) terms[i] = kept[i] && plan_in.jump[n-i];
       with_jump[n] = parity(PARITY_W'(terms));
     end
     for (int n = LAG_LO; n <= WIDTH; n++) begin
@@ -241,20 +238,19 @@ module mbp_cgen_jump
     end
     for (int b = 0; b < WIDTH; b++) begin
       terms = '0;
-      for (int m = 0; m <= b; m++) terms[m] = picked[m] && plan_in.q_top[b-m];
+      for (int m = 0; m <= b; m++) terms[m] = picked[m] && plan_in.q[b-m];
       out[b] = picked_jump[b] ^ parity(PARITY_W'(terms));
     end
-    return out >> plan_in.shift;
+    return out & plan_in.low;
   endfunction
 
   function automatic lfsr_t land(input jump_plan_t plan_in, input logic [STEP_COUNT_W-1:0] chips,
                                  input lfsr_t state);
     land_op_t operand;
-    operand.tops     = plan_in.tops;
-    operand.jump_top = plan_in.jump_top;
-    operand.q_top    = plan_in.q_top;
-    operand.low      = plan_in.low;
-    operand.shift    = plan_in.shift;
+    operand.tops = plan_in.tops;
+    operand.jump = plan_in.jump;
+    operand.q    = plan_in.q;
+    operand.low  = plan_in.low;
     if (plan_in.hold) return state;
     return plan_in.fib ? land_fibonacci(operand, chips, state) : land_galois(operand, chips, state);
   endfunction
@@ -262,8 +258,7 @@ module mbp_cgen_jump
   logic [STEP_COUNT_W-1:0] step_chips;
 
   assign step_chips = advance_i ? count_i : '0;
-  assign land_o     = land_q;
-  assign land_ctx_o = land_ctx_q;
+  assign land_sel_o = land_sel_q;
   assign state_a_o  = land(plan_a_q, step_chips, state_a_i);
   assign state_b_o  = land(plan_b_q, step_chips, state_b_i);
   assign chips_o    = land_chips_q;
