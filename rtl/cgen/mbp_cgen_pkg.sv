@@ -29,7 +29,6 @@ package mbp_cgen_pkg;
   typedef logic [LFSR_W-1:0] lfsr_t;
   typedef logic [OVSF_W-1:0] ovsf_t;
   typedef logic [SHIFT_W-1:0] shift_t;
-  typedef lfsr_t [LFSR_W-1:0] jump_rows_t;
 
   // Context registers, one code per writable register
   typedef enum logic [3:0] {
@@ -166,7 +165,7 @@ package mbp_cgen_pkg;
   // shifted by c plus, for each carry j below c, a pattern of the settings
   function automatic lfsr_t lfsr_next(input lfsr_t state, input lfsr_t poly, input lfsr_t low,
                                       input logic fib, input carries_t carry,
-                                      input logic [2:0] chips);
+                                      input logic [STEP_COUNT_W-1:0] chips);
     lfsr_t top;
     lfsr_t kept;
     lfsr_t q;
@@ -177,12 +176,13 @@ package mbp_cgen_pkg;
     q    = low_part(poly, low);
     next = '0;
     for (int unsigned c = 1; c <= CHIPS_PER_STEP; c++) begin
-      if (chips == 3'(c)) next = fib ? (kept >> c) : ((kept << c) & low);
+      if (chips == STEP_COUNT_W'(c)) next = fib ? (kept >> c) : ((kept << c) & low);
     end
     for (int unsigned j = 0; j < CHIPS_PER_STEP; j++) begin
       pattern = '0;
       for (int unsigned c = j + 1; c <= CHIPS_PER_STEP; c++) begin
-        if (chips == 3'(c)) pattern = fib ? (top >> (c - 1 - j)) : ((q << (c - 1 - j)) & low);
+        if (chips == STEP_COUNT_W'(c))
+          pattern = fib ? (top >> (c - 1 - j)) : ((q << (c - 1 - j)) & low);
       end
       next ^= pattern & {LFSR_W{carry[j]}};
     end
