@@ -2,15 +2,8 @@
 # ============================================================================
 # mbp_cgen_cases.py  Code generator stimulus and expected chips
 # ============================================================================
-"""Write the cycle-by-cycle stimulus of the code generator testbench with the
-chips, errors and read data expected in every cycle.
-
-The expected values come from the textbook definitions, not from the LFSR
-shift logic: a Galois state after n chips is s x^n mod p(x) in GF(2)[x], a
-Fibonacci state is a window of the linear recurring sequence generated from
-its recurrence, OVSF codes come from the recursive code tree, and the 3GPP
-downlink scrambling codes from their sequence definition.
-"""
+"""Write the code generator's stimulus with the chips, errors and read data
+expected in every cycle."""
 
 import argparse
 import array
@@ -150,6 +143,9 @@ def gold_3gpp_chip(n, i):
 # ----------------------------------------------------------------------------
 
 
+# Expected values come from the textbook definitions rather than from shift
+# logic: a Galois state n chips on is s x^n mod p(x), and a Fibonacci state is
+# a window of the sequence its recurrence generates.
 class Lfsr:
     """A state held as a written value and the chips advanced since."""
 
