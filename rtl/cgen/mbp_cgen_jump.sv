@@ -28,8 +28,7 @@ module mbp_cgen_jump
     // Landing, on the state and step of that cycle
     input  logic                     advance_i,
     input  logic  [STEP_COUNT_W-1:0] count_i,
-    output logic                     land_o,
-    output logic  [       CTX_W-1:0] land_ctx_o,
+    output logic  [     NUM_CTX-1:0] land_sel_o,
     input  lfsr_t                    state_a_i,
     input  lfsr_t                    state_b_i,
     output lfsr_t                    state_a_o,
@@ -37,29 +36,27 @@ module mbp_cgen_jump
     output ovsf_t                    chips_o
 );
 
-  // Rows G(0) to G(d-1+4), so that a landing can fold in the step's advance
-  localparam int unsigned ROWS = LFSR_W + CHIPS_PER_STEP;
   localparam int WIDTH = LFSR_W;
 
-  typedef lfsr_t [ROWS-1:0] row_set_t;
-
   typedef struct packed {
-    row_set_t rows;
-    lfsr_t    low;
-    shift_t   shift;
-    logic     fib;
-    logic     hold;
+    series_t tops;
+    lfsr_t   jump;
+    lfsr_t   q;
+    lfsr_t   low;
+    logic    fib;
+    logic    hold;
   } jump_plan_t;
 
   // ==========================================================================
   // Write cycle
   // ==========================================================================
-  // J and q are aligned so that bit d-1 sits at the top bit
+  // The top bits of the rows need J with bit d-1 at the top bit. The
+  // landing works on J and q as they are.
   typedef struct packed {
     lfsr_t   jump_top;
-    lfsr_t   q_top;
+    lfsr_t   jump;
+    lfsr_t   q;
     lfsr_t   low;
-    shift_t  shift;
     logic    fib;
     logic    hold;
     series_t series;
@@ -68,9 +65,9 @@ module mbp_cgen_jump
   function automatic jump_prep_t prepare(input jump_src_t src, input lfsr_t jump);
     jump_prep_t result;
     result.jump_top = (jump & src.low) << src.shift;
-    result.q_top    = aligned_q(src.poly, src.low, src.shift);
+    result.jump     = jump & src.low;
+    result.q        = low_part(src.poly, src.low);
     result.low      = src.low;
-    result.shift    = src.shift;
     result.fib      = src.fib;
     result.hold     = !src.low[0];
     result.series   = src.series;
@@ -104,95 +101,52 @@ module mbp_cgen_jump
     end
   end
 
-  // A series still on its way in the write cycle is taken now
-  jump_prep_t prep_a;
-  jump_prep_t prep_b;
-
-  always_comb begin
-    prep_a = prep_a_q;
-    prep_b = prep_b_q;
-    if (series_late_a_q) prep_a.series = late_series_i;
-    if (series_late_b_q) prep_b.series = late_series_i;
-  end
 
   // ==========================================================================
-  // Rows G(r) = x^r J mod p, in the next cycle
+  // Top bits of the rows G(r) = x^r J mod p, in the next cycle
   // ==========================================================================
 
-  // Row r+1 is row r shifted, plus q when the top bit of row r was set, so
-  // the top bits obey t(r) = J(24-r) + sum of q(25-k) t(r-k). Their series
-  // is J's times the polynomial's inverse series.
-
-  // Row bit (r, b) sums t(i) q(b-r+1+i) over i < r, so the bits of one
-  // diagonal b-r are the prefix sums of one sequence. A prefix network per
-  // diagonal keeps each top bit driving one gate per diagonal.
-  localparam int DIAG_LO = 1 - int'(ROWS);
-  localparam int DIAG_HI = WIDTH;
-
-  function automatic series_t prefix_sum(input series_t terms);
-    series_t sums;
-    sums = terms;
-    for (int level = 0; (1 << level) < SERIES_W; level++) begin
-      for (int i = 0; i < SERIES_W; i++) begin
-        if (((i >> level) & 1) != 0) sums[i] ^= sums[((i>>level)<<level)-1];
-      end
-    end
-    return sums;
-  endfunction
-
-  function automatic jump_plan_t plan(input jump_prep_t prep);
+  // With bit d-1 at the top, row r+1 is row r shifted, plus q when the top
+  // bit of row r was set. The top bits t(r) therefore obey
+  // t(r) = J(24-r) + sum of q(25-k) t(r-k), and their series is J's times
+  // the polynomial's inverse series. A series still on its way in the write
+  // cycle arrives now. Both products are formed and the late one is picked
+  // at the end, so the pick is not in series with a product.
+  function automatic jump_plan_t plan(input jump_prep_t prep, input logic series_late,
+                                      input series_t late_series);
     jump_plan_t result;
-    lfsr_t      q_top;
-    lfsr_t      jump_top;
     series_t    jump_series;
-    series_t    tops;
-    series_t    terms;
-    series_t    sums;
-    q_top    = prep.q_top;
-    jump_top = prep.jump_top;
     for (int r = 0; r < SERIES_W; r++) begin
-      jump_series[r] = (WIDTH - 1 - r >= 0) ? jump_top[WIDTH-1-r] : 1'b0;
+      jump_series[r] = (WIDTH - 1 - r >= 0) ? prep.jump_top[WIDTH-1-r] : 1'b0;
     end
-    tops = series_mul(jump_series, prep.series);
-    for (int r = 0; r < ROWS; r++) begin
-      for (int b = 0; b < WIDTH; b++) result.rows[r][b] = (b - r >= 0) ? jump_top[b-r] : 1'b0;
-    end
-    for (int u = DIAG_LO; u <= DIAG_HI; u++) begin
-      for (int i = 0; i < SERIES_W; i++) begin
-        terms[i] = (u + i >= 0 && u + i < WIDTH) ? (tops[i] && q_top[u+i]) : 1'b0;
-      end
-      sums = prefix_sum(terms);
-      for (int r = 1; r < ROWS; r++) begin
-        if (u + r - 1 >= 0 && u + r - 1 < WIDTH) result.rows[r][u+r-1] ^= sums[r-1];
-      end
-    end
-    result.low   = prep.low;
-    result.shift = prep.shift;
-    result.fib   = prep.fib;
-    result.hold  = prep.hold;
+    result.tops = series_late ? series_mul(jump_series, late_series) :
+        series_mul(jump_series, prep.series);
+    result.jump = prep.jump;
+    result.q = prep.q;
+    result.low = prep.low;
+    result.fib = prep.fib;
+    result.hold = prep.hold;
     return result;
   endfunction
 
-  logic                   land_q;
-  logic       [CTX_W-1:0] land_ctx_q;
-  ovsf_t                  land_chips_q;
-  jump_plan_t             plan_a_q;
-  jump_plan_t             plan_b_q;
+  logic       [NUM_CTX-1:0] land_sel_q;
+  ovsf_t                    land_chips_q;
+  jump_plan_t               plan_a_q;
+  jump_plan_t               plan_b_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      land_q <= 1'b0;
+      land_sel_q <= '0;
     end else begin
-      land_q <= plan_valid_q;
+      land_sel_q <= plan_valid_q ? (NUM_CTX'(1) << plan_ctx_q) : '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (plan_valid_q) begin
-      land_ctx_q   <= plan_ctx_q;
       land_chips_q <= plan_chips_q;
-      plan_a_q     <= plan(prep_a);
-      plan_b_q     <= plan(prep_b);
+      plan_a_q     <= plan(prep_a_q, series_late_a_q, late_series_i);
+      plan_b_q     <= plan(prep_b_q, series_late_b_q, late_series_i);
     end
   end
 
@@ -200,39 +154,111 @@ module mbp_cgen_jump
   // Landing
   // ==========================================================================
 
-  // Advancing by c chips and jumping commute, and both together take the
-  // rows G(i+c). A Fibonacci bit r is the parity of its row with the state,
-  // a Galois state sums the rows of its set bits, so it takes the
-  // transposed matrix. Rows and columns at and above d are cleared.
+  // With bit d-1 at the top, row r is G(r) = (J << r) + sum over k < r of
+  // t(k) (q << (r-1-k)), each term cut to 25 bits. Advancing by c chips and
+  // jumping commute, and both together take the rows G(i+c). The rows are
+  // never formed: the state is correlated with J, q and the top bits
+  // directly, which leaves sums of products and no chain. Shifting J, q and
+  // the state alike by the alignment changes none of these sums, so the
+  // landing works unaligned.
+  localparam int unsigned SUMS = LFSR_W + CHIPS_PER_STEP;
+
+  typedef logic [SUMS-1:0] sums_t;
+
+  typedef struct packed {
+    series_t tops;
+    lfsr_t   jump;
+    lfsr_t   q;
+    lfsr_t   low;
+  } land_op_t;
+
+  // Fibonacci bit r is the parity of row r+c with the state
+  function automatic lfsr_t land_fibonacci(
+      input land_op_t plan_in, input logic [STEP_COUNT_W-1:0] chips, input lfsr_t state);
+    lfsr_t   kept;
+    sums_t   with_jump;
+    series_t with_q;
+    series_t terms;
+    sums_t   whole;
+    lfsr_t   out;
+    kept = state & plan_in.low;
+    for (int r = 0; r < SUMS; r++) with_jump[r] = parity_lfsr(plan_in.jump & (kept >> r));
+    for (int m = 0; m < SERIES_W; m++) with_q[m] = parity_lfsr(plan_in.q & (kept >> m));
+    for (int r = 0; r < SUMS; r++) begin
+      terms = '0;
+      for (int k = 0; k < r; k++) terms[k] = plan_in.tops[k] && with_q[r-1-k];
+      whole[r] = with_jump[r] ^ parity(PARITY_W'(terms));
+    end
+    for (int r = 0; r < WIDTH; r++) begin
+      out[r] = whole[r];
+      for (int c = 1; c <= int'(CHIPS_PER_STEP); c++) begin
+        if (chips == STEP_COUNT_W'(c)) out[r] = whole[r+c];
+      end
+    end
+    return out & plan_in.low;
+  endfunction
+
+  // A Galois state sums rows i+c over its set bits i below d
+  function automatic lfsr_t land_galois(input land_op_t plan_in,
+                                        input logic [STEP_COUNT_W-1:0] chips, input lfsr_t state);
+    localparam int LAG_LO = -int'(CHIPS_PER_STEP) + 1;
+    lfsr_t                    kept;
+    lfsr_t                    with_jump;
+    logic    [WIDTH-LAG_LO:0] with_tops;
+    lfsr_t                    picked;
+    lfsr_t                    picked_jump;
+    series_t                  terms;
+    lfsr_t                    out;
+    kept = state & plan_in.low;
+
+    // Product of the state with J, and its correlation with the top bits
+    for (int n = 0; n < WIDTH; n++) begin
+      terms = '0;
+      for (int i = 0; i <= n; i++) terms[i] = kept[i] && plan_in.jump[n-i];
+      with_jump[n] = parity(PARITY_W'(terms));
+    end
+    for (int n = LAG_LO; n <= WIDTH; n++) begin
+      terms = '0;
+      for (int k = 0; k < SERIES_W; k++) begin
+        if (n + k >= 0 && n + k < WIDTH) terms[k] = kept[n+k] && plan_in.tops[k];
+      end
+      with_tops[n-LAG_LO] = parity(PARITY_W'(terms));
+    end
+
+    // The step's count moves both by c
+    for (int b = 0; b < WIDTH; b++) begin
+      picked[b]      = with_tops[b+1-LAG_LO];
+      picked_jump[b] = with_jump[b];
+      for (int c = 1; c <= int'(CHIPS_PER_STEP); c++) begin
+        if (chips == STEP_COUNT_W'(c)) begin
+          picked[b]      = with_tops[b+1-c-LAG_LO];
+          picked_jump[b] = (b - c >= 0) ? with_jump[b-c] : 1'b0;
+        end
+      end
+    end
+    for (int b = 0; b < WIDTH; b++) begin
+      terms = '0;
+      for (int m = 0; m <= b; m++) terms[m] = picked[m] && plan_in.q[b-m];
+      out[b] = picked_jump[b] ^ parity(PARITY_W'(terms));
+    end
+    return out & plan_in.low;
+  endfunction
+
   function automatic lfsr_t land(input jump_plan_t plan_in, input logic [STEP_COUNT_W-1:0] chips,
                                  input lfsr_t state);
-    jump_rows_t picked;
-    jump_rows_t matrix;
-    lfsr_t      in;
-    lfsr_t      out;
-    for (int unsigned i = 0; i < LFSR_W; i++) begin
-      picked[i] = plan_in.rows[i];
-      for (int unsigned c = 1; c <= CHIPS_PER_STEP; c++) begin
-        if (chips == STEP_COUNT_W'(c)) picked[i] = plan_in.rows[i+c];
-      end
-      if (!plan_in.low[i]) picked[i] = '0;
-    end
-    for (int unsigned r = 0; r < LFSR_W; r++) begin
-      for (int unsigned b = 0; b < LFSR_W; b++) begin
-        matrix[r][b] = plan_in.fib ? picked[r][b] : picked[b][r];
-      end
-    end
-    in = plan_in.fib ? (state << plan_in.shift) : state;
-    for (int unsigned r = 0; r < LFSR_W; r++) out[r] = parity_lfsr(matrix[r] & in);
-    out = plan_in.fib ? out : (out >> plan_in.shift);
-    return plan_in.hold ? state : out;
+    land_op_t operand;
+    operand.tops = plan_in.tops;
+    operand.jump = plan_in.jump;
+    operand.q    = plan_in.q;
+    operand.low  = plan_in.low;
+    if (plan_in.hold) return state;
+    return plan_in.fib ? land_fibonacci(operand, chips, state) : land_galois(operand, chips, state);
   endfunction
 
   logic [STEP_COUNT_W-1:0] step_chips;
 
   assign step_chips = advance_i ? count_i : '0;
-  assign land_o     = land_q;
-  assign land_ctx_o = land_ctx_q;
+  assign land_sel_o = land_sel_q;
   assign state_a_o  = land(plan_a_q, step_chips, state_a_i);
   assign state_b_o  = land(plan_b_q, step_chips, state_b_i);
   assign chips_o    = land_chips_q;
