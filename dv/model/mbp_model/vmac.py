@@ -206,9 +206,11 @@ class MacCluster(AluCluster):
         if operation.config_error:
             return
 
+        read_offsets, store_offsets = self.stream_offsets(operation)
+
         # Counters of accepted steps
         for access in operation.reads + operation.stores:
-            if cut is not None and access.cycle > cut:
+            if cut is not None and access.cycle > cut or id(access) in self.sub_block_refusals:
                 continue
             if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
                 continue
@@ -218,8 +220,6 @@ class MacCluster(AluCluster):
             return cut is None or operation.start + READ_OFFSET + step * operation.interval + DATA_DELAY <= cut
 
         streams = operation.streams
-
-        read_offsets, store_offsets = self.stream_offsets(operation)
 
         def load(name, n):
             stream = streams[name]
@@ -253,7 +253,7 @@ class MacCluster(AluCluster):
             if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
                 continue
             for place, index in enumerate(access.elements):
-                if index in results:
+                if index in results and (id(access), place) in store_offsets:
                     banks.write(access.bank, store_offsets[(id(access), place)], results[index])
 
         if cut is None or operation.retire <= cut + 1:

@@ -482,6 +482,7 @@ class AluCluster(ClusterPort):
         generators = self.banks.generators
         reads = {name: {} for name in operation.streams}
         stores = {}
+        refused = self.sub_block_refusals = set()
         opened = set()
         for access in sorted(operation.reads + operation.stores, key=lambda item: item.cycle):
             if cut is not None and access.cycle > cut:
@@ -497,8 +498,12 @@ class AluCluster(ClusterPort):
             if state is None:
                 raise UnsupportedError(f"a step of {operation.entry.pc:#x} continues a DMA stream on bank {access.bank}")
             stream, position = state
+            offsets = [stream.offset(position + place) for place in range(len(access.elements))]
+            if len({offset % 4 for offset in offsets}) != len(offsets):
+                refused.add(id(access))
+                continue
             for place, element in enumerate(access.elements):
-                offset = stream.offset(position + place)
+                offset = offsets[place]
                 if access.kind == "read":
                     reads[name][element] = offset
                 else:
@@ -515,9 +520,11 @@ class AluCluster(ClusterPort):
         if operation.config_error:
             return
 
+        read_offsets, store_offsets = self.stream_offsets(operation)
+
         # Counters of accepted steps
         for access in operation.reads + operation.stores:
-            if cut is not None and access.cycle > cut:
+            if cut is not None and access.cycle > cut or id(access) in self.sub_block_refusals:
                 continue
             if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
                 continue
@@ -531,8 +538,6 @@ class AluCluster(ClusterPort):
         code_word = config[CFG_CODE]
         codes = [(code_word >> (3 * index)) & 7 for index in range(calu.ACCUMULATORS)]
         results = {}
-
-        read_offsets, store_offsets = self.stream_offsets(operation)
 
         def load(name, n):
             stream = streams[name]
@@ -554,7 +559,7 @@ class AluCluster(ClusterPort):
             if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
                 continue
             for place, n in enumerate(access.elements):
-                if n in results:
+                if n in results and (id(access), place) in store_offsets:
                     banks.write(access.bank, store_offsets[(id(access), place)], results[n])
 
         # The operation that made the refused step retires too when its
