@@ -206,9 +206,11 @@ class MacCluster(AluCluster):
         if operation.config_error:
             return
 
+        read_offsets, store_offsets = self.stream_offsets(operation)
+
         # Counters of accepted steps
         for access in operation.reads + operation.stores:
-            if cut is not None and access.cycle > cut:
+            if cut is not None and access.cycle > cut or id(access) in self.sub_block_refusals:
                 continue
             if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
                 continue
@@ -221,7 +223,7 @@ class MacCluster(AluCluster):
 
         def load(name, n):
             stream = streams[name]
-            return banks.read(stream.bank, stream.offset(n))
+            return banks.read(stream.bank, read_offsets[name].get(n, stream.offset(n)))
 
         op = operation.op
         results = {}
@@ -250,9 +252,9 @@ class MacCluster(AluCluster):
                 continue
             if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
                 continue
-            for index in access.elements:
-                if index in results:
-                    banks.write(access.bank, streams["S"].offset(index), results[index])
+            for place, index in enumerate(access.elements):
+                if index in results and (id(access), place) in store_offsets:
+                    banks.write(access.bank, store_offsets[(id(access), place)], results[index])
 
         if cut is None or operation.retire <= cut + 1:
             self.retires.append((operation.retire, operation.entry.pc))

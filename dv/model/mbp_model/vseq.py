@@ -478,6 +478,48 @@ class AluCluster(ClusterPort):
             if self.operations[self.finished_upto] is operation:
                 self.finished_upto += 1
 
+    def stream_offsets(self, operation):
+        """Offsets of the elements that the operation's steps reach, through the banks' generators.
+
+        A refused step makes no access and leaves its bank's generator alone,
+        so the later steps of a cut operation continue from where that
+        generator stands, which may be another stream. Returns the read
+        offsets by stream and element, and the store offsets by access and
+        place in the step.
+        """
+        cut = operation.cut
+        generators = self.banks.generators
+        reads = {name: {} for name in operation.streams}
+        stores = {}
+        refused = self.sub_block_refusals = set()
+        opened = set()
+        for access in sorted(operation.reads + operation.stores, key=lambda item: item.cycle):
+            if cut is not None and access.cycle > cut:
+                continue
+            name = access.port if access.kind == "read" else "S"
+            first = name not in opened
+            opened.add(name)
+            if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
+                continue
+            if first:
+                generators[access.bank] = [operation.streams[name], 0]
+            state = generators[access.bank]
+            if state is None:
+                raise UnsupportedError(f"a step of {operation.entry.pc:#x} continues a DMA stream on bank {access.bank}")
+            stream, position = state
+            offsets = [stream.offset(position + place) for place in range(len(access.elements))]
+            if len({offset % 4 for offset in offsets}) != len(offsets):
+                refused.add(id(access))
+                continue
+            for place, element in enumerate(access.elements):
+                offset = offsets[place]
+                if access.kind == "read":
+                    reads[name][element] = offset
+                else:
+                    stores[(id(access), place)] = offset
+            state[1] = position + len(access.elements)
+        return reads, stores
+
     def stored(self, operation, access):
         return operation.cut is None or access.cycle <= operation.cut
 
@@ -487,9 +529,11 @@ class AluCluster(ClusterPort):
         if operation.config_error:
             return
 
+        read_offsets, store_offsets = self.stream_offsets(operation)
+
         # Counters of accepted steps
         for access in operation.reads + operation.stores:
-            if cut is not None and access.cycle > cut:
+            if cut is not None and access.cycle > cut or id(access) in self.sub_block_refusals:
                 continue
             if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
                 continue
@@ -504,7 +548,7 @@ class AluCluster(ClusterPort):
 
         def load(name, n):
             stream = streams[name]
-            return banks.read(stream.bank, stream.offset(n))
+            return banks.read(stream.bank, read_offsets[name].get(n, stream.offset(n)))
 
         if operation.op == calu.OP_CORR:
             results = self.correlate(operation, codes, load, used)
@@ -521,9 +565,9 @@ class AluCluster(ClusterPort):
                 continue
             if self.ownership.owner(access.bank, access.cycle + ENTER_DELAY) != self.OWNER:
                 continue
-            for n in access.elements:
-                if n in results:
-                    banks.write(access.bank, streams["S"].offset(n), results[n])
+            for place, n in enumerate(access.elements):
+                if n in results and (id(access), place) in store_offsets:
+                    banks.write(access.bank, store_offsets[(id(access), place)], results[n])
 
         # The operation that made the refused step retires too when its
         # retire cycle is not after F+1.
@@ -622,9 +666,10 @@ class AluCluster(ClusterPort):
                     for lane in range(calu.LANES):
                         accumulators.add(lane, index, calu.rotate(calu.unpack(line[lane]), code))
             else:
-                lanes = [(n % 4, load("A", n))]
+                lane = n % operation.per_step
+                lanes = [(lane, load("A", n))]
                 if mode == calu.LOAD_TWO:
-                    lanes.append((4 + n % 4, load("B", n)))
+                    lanes.append((4 + lane, load("B", n)))
                 element_codes = codes(n)
                 for lane, word in lanes:
                     sample = calu.unpack(word)
@@ -673,7 +718,20 @@ class AluCluster(ClusterPort):
                     yield access.bank, access.kind != "read", enter, len(access.elements)
 
     def retired_before(self, cycle):
-        return sum(1 for when, _ in self.retires if when < cycle) & MASK32
+        """Retires before cycle, counting operations whose data waits behind an older one's last store.
+
+        A fault not yet found has F >= cycle, so it cannot stop a retire
+        before cycle, and the planned retire cycle stands.
+        """
+        count = sum(1 for when, _ in self.retires if when < cycle)
+        for operation in self.operations[self.finished_upto:]:
+            if operation.is_config or operation.finished or operation.dropped_at is not None:
+                continue
+            if operation.config_error or operation.retire is None or operation.retire >= cycle:
+                continue
+            if operation.cut is None or operation.retire <= operation.cut + 1:
+                count += 1
+        return count & MASK32
 
     def busy(self, cycle):
         for operation in self.operations:

@@ -2,15 +2,8 @@
 # ============================================================================
 # mbp_cgen_cases.py  Code generator stimulus and expected chips
 # ============================================================================
-"""Write the cycle-by-cycle stimulus of the code generator testbench with the
-chips, errors and read data expected in every cycle.
-
-The expected values come from the textbook definitions, not from the LFSR
-shift logic: a Galois state after n chips is s x^n mod p(x) in GF(2)[x], a
-Fibonacci state is a window of the linear recurring sequence generated from
-its recurrence, OVSF codes come from the recursive code tree, and the 3GPP
-downlink scrambling codes from their sequence definition.
-"""
+"""Write the code generator's stimulus with the chips, errors and read data
+expected in every cycle."""
 
 import argparse
 import array
@@ -150,6 +143,9 @@ def gold_3gpp_chip(n, i):
 # ----------------------------------------------------------------------------
 
 
+# Expected values come from the textbook definitions rather than from shift
+# logic: a Galois state n chips on is s x^n mod p(x), and a Fibonacci state is
+# a window of the sequence its recurrence generates.
 class Lfsr:
     """A state held as a written value and the chips advanced since."""
 
@@ -563,10 +559,12 @@ def scenario_jump(bench, rng):
         ctx = rng.randint(0, CONTEXTS - 1)
         taps = rng.choice([X_POLY, Y_POLY, (1 << 24) | (1 << 2), rng.randint(1, LFSR_MASK)])
         n = rng.randint(0, 1 << 20)
+        taps_b = rng.choice([Y_POLY, rng.randint(1, LFSR_MASK)])
         racing = [(POLY_A, taps), (JUMP_A, poly_pow_x(n, full_poly(taps))),
+                  (POLY_B, taps_b), (JUMP_B, poly_pow_x(n, full_poly(taps_b))),
                   (CFG, rng.randint(0, 31)), (STATE_A, rng.randint(0, LFSR_MASK))]
         rng.shuffle(racing)
-        for reg, value in racing[:rng.randint(1, 4)]:
+        for reg, value in racing[:rng.randint(1, 6)]:
             bench.write(ctx, reg, value, rng.randint(0, 4))
         bench.write(ctx, JUMP_N, n, rng.randint(0, 4))
         if rng.random() < 0.5:
