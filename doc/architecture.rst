@@ -133,6 +133,16 @@ That tag is what lets a hand-over take two cycles while the old owner's data
 drains. The ownership table applies an accepted command two cycles after it
 is made, through a pending-change register per bank.
 
+DMA and host slave
+==================
+
+The DMA keeps up to eight bursts in flight with a descriptor prefetch, moves
+one bank row per beat through the DMA port, and watches the ownership of its
+current bank so that a bank taken back mid-list faults at once. The host
+slave serves one read and one write at a time, reaches the TCMs while the
+core is in reset and the registers through the register bus, and holds the
+mailbox page.
+
 Code generator
 ==============
 
@@ -166,13 +176,3 @@ the place of that cycle's advance.
 
 Parities on these paths are written as balanced trees, because synthesis
 keeps the order in which an XOR reduction is written.
-
-DMA and host slave
-==================
-
-The DMA keeps up to eight bursts in flight with a descriptor prefetch, moves
-one bank row per beat through the DMA port, and watches the ownership of its
-current bank so that a bank taken back mid-list faults at once. The host
-slave serves one read and one write at a time, reaches the TCMs while the
-core is in reset and the registers through the register bus, and holds the
-mailbox page.
