@@ -117,32 +117,6 @@ negations, then accumulates with 32-bit saturation. Dumps pass through a lane
 adder, a rounding shifter and a saturator into a small store buffer, which
 drains into the S port at the stream's own rate.
 
-Sample memory and crossbar
-==========================
-
-Each bank is four sub-blocks of 1024 x 32, and each sub-block is four
-256 x 32 macros behind the RAM wrapper, so a step of up to four elements
-with distinct residues modulo 4 reads or writes in one cycle. The address
-generator keeps the running offset and its stride multiples in registers and
-wraps circular streams with one compare and subtract per element.
-
-The crossbar registers the port requests, checks ownership in the bank
-cycle, drives the sub-blocks, and registers the return data through a
-multiplexer whose select is the requesting port captured at acceptance.
-That tag is what lets a hand-over take two cycles while the old owner's data
-drains. The ownership table applies an accepted command two cycles after it
-is made, through a pending-change register per bank.
-
-DMA and host slave
-==================
-
-The DMA keeps up to eight bursts in flight with a descriptor prefetch, moves
-one bank row per beat through the DMA port, and watches the ownership of its
-current bank so that a bank taken back mid-list faults at once. The host
-slave serves one read and one write at a time, reaches the TCMs while the
-core is in reset and the registers through the register bus, and holds the
-mailbox page.
-
 Code generator
 ==============
 
@@ -176,3 +150,29 @@ the place of that cycle's advance.
 
 Parities on these paths are written as balanced trees, because synthesis
 keeps the order in which an XOR reduction is written.
+
+Sample memory and crossbar
+==========================
+
+Each bank is four sub-blocks of 1024 x 32, and each sub-block is four
+256 x 32 macros behind the RAM wrapper, so a step of up to four elements
+with distinct residues modulo 4 reads or writes in one cycle. The address
+generator keeps the running offset and its stride multiples in registers and
+wraps circular streams with one compare and subtract per element.
+
+The crossbar registers the port requests, checks ownership in the bank
+cycle, drives the sub-blocks, and registers the return data through a
+multiplexer whose select is the requesting port captured at acceptance.
+That tag is what lets a hand-over take two cycles while the old owner's data
+drains. The ownership table applies an accepted command two cycles after it
+is made, through a pending-change register per bank.
+
+DMA and host slave
+==================
+
+The DMA keeps up to eight bursts in flight with a descriptor prefetch, moves
+one bank row per beat through the DMA port, and watches the ownership of its
+current bank so that a bank taken back mid-list faults at once. The host
+slave serves one read and one write at a time, reaches the TCMs while the
+core is in reset and the registers through the register bus, and holds the
+mailbox page.
