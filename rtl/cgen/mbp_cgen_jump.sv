@@ -50,6 +50,7 @@ module mbp_cgen_jump
   // ==========================================================================
   // Write cycle
   // ==========================================================================
+
   // The top bits of the rows need J with bit d-1 at the top bit. The
   // landing works on J and q as they are.
   typedef struct packed {
@@ -100,7 +101,6 @@ module mbp_cgen_jump
       series_late_b_q <= series_late_b_i;
     end
   end
-
 
   // ==========================================================================
   // Top bits of the rows G(r) = x^r J mod p, in the next cycle
@@ -157,7 +157,7 @@ module mbp_cgen_jump
   // With bit d-1 at the top, row r is G(r) = (J << r) + sum over k < r of
   // t(k) (q << (r-1-k)), each term cut to 25 bits. Advancing by c chips and
   // jumping commute, and both together take the rows G(i+c). The rows are
-  // never formed: the state is correlated with J, q and the top bits
+  // never formed. The state is correlated with J, q and the top bits
   // directly, which leaves sums of products and no chain. Shifting J, q and
   // the state alike by the alignment changes none of these sums, so the
   // landing works unaligned.
