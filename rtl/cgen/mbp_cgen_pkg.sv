@@ -161,7 +161,7 @@ package mbp_cgen_pkg;
     return carry;
   endfunction
 
-  // The state c chips on, for a step of c = 1 to 4 chips: the kept state
+  // The state c chips on, for a step of c = 1 to 4 chips, is the kept state
   // shifted by c plus, for each carry j below c, a pattern of the settings
   function automatic lfsr_t lfsr_next(input lfsr_t state, input lfsr_t poly, input lfsr_t low,
                                       input logic fib, input carries_t carry,
