@@ -1705,8 +1705,9 @@ command or register access.
   of a stream is refused, the stream is not opened, so the operation's later
   steps up to the fault cycle continue the stream that the bank last opened,
   and a refused later step shifts the steps after it by its element count.
-  A step that would then put two of its elements into one sub-block is
-  refused as well, makes no access and leaves the generator unchanged.
+  A step that would then put two of its elements into one sub-block, or
+  more than one element into a BITREV stream, is refused as well, makes no
+  access and leaves the generator unchanged.
 * Read data lanes at and above the step's count are zero.
 * A write to ``XBAR_RD_COUNT`` or ``XBAR_WR_COUNT`` in cycle m sets the
   count, and samples of steps accepted in m are not counted. A read in m
