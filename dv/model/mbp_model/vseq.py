@@ -499,7 +499,7 @@ class AluCluster(ClusterPort):
                 raise UnsupportedError(f"a step of {operation.entry.pc:#x} continues a DMA stream on bank {access.bank}")
             stream, position = state
             offsets = [stream.offset(position + place) for place in range(len(access.elements))]
-            if len({offset % 4 for offset in offsets}) != len(offsets):
+            if len({offset % 4 for offset in offsets}) != len(offsets) or stream.mode == xbar.BITREV and len(offsets) > 1:
                 refused.add(id(access))
                 continue
             for place, element in enumerate(access.elements):
