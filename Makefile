@@ -31,7 +31,7 @@ LINT_WAIVERS := rtl/lint_waivers.vlt
 TEST_LIST  := dv/tests/list.txt
 TEST_KNOWN := dv/tests/known_fail.txt
 TEST_SEEDS ?= 1
-TEST_JOBS  ?= 2
+TEST_JOBS  ?= $(shell nproc 2>/dev/null || echo 2)
 TESTS      ?=
 
 MUTANT_TABLE  := dv/mutants/mutants.tsv
@@ -201,7 +201,7 @@ formal:
 mutants:
 	@mkdir -p $(BUILD_DIR)/mutants
 	cd $(ROOT) && $(PYTHON) scripts/mutant_run.py --table $(MUTANT_TABLE) --joined $(MUTANT_JOINED) \
-	    --list $(TEST_LIST) --build-dir $(BUILD_DIR)/mutants --ids "$(MUTANTS)"
+	    --list $(TEST_LIST) --build-dir $(BUILD_DIR)/mutants --ids "$(MUTANTS)" --jobs $(TEST_JOBS)
 
 mutants-draw:
 	@test -n "$(UNIT)" -a -n "$(N)" || { echo "usage: make mutants-draw UNIT=name N=count [KIND=control|datapath]"; exit 1; }

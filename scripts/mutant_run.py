@@ -9,6 +9,7 @@ import json
 import shutil
 import subprocess
 import sys
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 COLUMNS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
@@ -131,6 +132,7 @@ def main():
     parser.add_argument("--build-dir", required=True, type=Path)
     parser.add_argument("--root", type=Path, default=Path.cwd())
     parser.add_argument("--ids", default="", help="comma-separated rows to run, joined or not")
+    parser.add_argument("--jobs", type=int, default=1, help="rows and baseline tests run at a time")
     args = parser.parse_args()
     root = args.root.resolve()
     build_dir = args.build_dir.resolve()
@@ -161,32 +163,40 @@ def main():
     outcomes = []
 
     # Each test must pass on the design as it is, or a kill means nothing
-    baseline = {}
-    for test in sorted({row["test"] for row in selected if row["test"] and not row["test"].startswith((WAIVED, PROVED))}):
+    def run_baseline(test):
         folder = build_dir / "baseline" / test
         folder.mkdir(parents=True, exist_ok=True)
-        baseline[test] = run_test(root, test, args.list, folder) == {"pass"}
+        return run_test(root, test, args.list, folder) == {"pass"}
+
+    tests = sorted({row["test"] for row in selected if row["test"] and not row["test"].startswith((WAIVED, PROVED))})
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        baseline = dict(zip(tests, pool.map(run_baseline, tests)))
+    for test in tests:
         print(f"baseline  {test:<32} {'pass' if baseline[test] else 'FAILS'}", flush=True)
 
-    for row in selected:
-        label = f"{row['id']}  {row['unit']:<6} {row['kind']:<8} {row['file']}:{row['line']}"
+    def run_row(row):
         if row["test"].startswith(WAIVED):
-            outcomes.append((row, "waived", row["test"][len(WAIVED) :].strip()))
-        elif not row["test"]:
-            outcomes.append((row, "no test", "the row names no test that catches it"))
-        elif not row["test"].startswith(PROVED) and not baseline[row["test"]]:
-            outcomes.append((row, "baseline fails", f"{row['test']} fails without the mutant"))
-        else:
-            folder = build_dir / row["id"]
-            tree = folder / "tree"
-            copy_tree(root, tree, skipped)
-            try:
-                note = apply(row, tree)
-            except LookupError as error:
-                outcomes.append((row, "line gone", str(error)))
-            else:
-                outcomes.append((row, *check_mutant(root, row, tree, folder, args.list, note)))
-        print(f"{label}  {outcomes[-1][1]}: {outcomes[-1][2]}", flush=True)
+            return (row, "waived", row["test"][len(WAIVED) :].strip())
+        if not row["test"]:
+            return (row, "no test", "the row names no test that catches it")
+        if not row["test"].startswith(PROVED) and not baseline[row["test"]]:
+            return (row, "baseline fails", f"{row['test']} fails without the mutant")
+        folder = build_dir / row["id"]
+        tree = folder / "tree"
+        copy_tree(root, tree, skipped)
+        try:
+            note = apply(row, tree)
+        except LookupError as error:
+            return (row, "line gone", str(error))
+        return (row, *check_mutant(root, row, tree, folder, args.list, note))
+
+    # Rows run side by side, each in its own copy, and print in table order
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        for outcome in pool.map(run_row, selected):
+            row = outcome[0]
+            label = f"{row['id']}  {row['unit']:<6} {row['kind']:<8} {row['file']}:{row['line']}"
+            outcomes.append(outcome)
+            print(f"{label}  {outcome[1]}: {outcome[2]}", flush=True)
 
     counts = {}
     for _, outcome, _ in outcomes:
