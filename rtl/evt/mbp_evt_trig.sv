@@ -147,22 +147,11 @@ module mbp_evt_trig
   // Interrupt guard
   // ==========================================================================
   logic [NUM_TRIGGERS-1:0] guard_hold;
-  logic                    irq_allow_q;
 
   for (genvar t = 0; t < NUM_TRIGGERS; t++) begin : g_guard
     assign guard_hold[t] = guard_live_q[t]
         && (ahead_sign_q[t] || (!ahead_far_q[t] && (ahead_low_q[t] <= guard_q)));
   end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      irq_allow_q <= 1'b1;
-    end else begin
-      irq_allow_q <= !(|guard_hold);
-    end
-  end
-
-  assign irq_allow_o = irq_allow_q;
 
   // ==========================================================================
   // Arming and fire decision
@@ -260,6 +249,21 @@ module mbp_evt_trig
       end
     end
   end
+
+  // A fired trigger is no longer armed, so a pending start holds the
+  // interrupt until the job starts. Otherwise the interrupt could be taken in
+  // the cycles between the fire and the start and make the job late.
+  logic irq_allow_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      irq_allow_q <= 1'b1;
+    end else begin
+      irq_allow_q <= !(|guard_hold) && !(|pending_q);
+    end
+  end
+
+  assign irq_allow_o = irq_allow_q;
 
   // ==========================================================================
   // Fire order

@@ -302,6 +302,7 @@ module tb_mbp_evt;
     index_t sample[NC];
     index_t             next[NC];
     bit                 running[NC];
+    bit                 start_pending;
   } snapshot_t;
 
   // Architectural state
@@ -414,11 +415,12 @@ module tb_mbp_evt;
     return value;
   endfunction
 
-  // Interrupt guard from the registers two cycles back and the front end
-  // three cycles back
+  // Interrupt guard from the registers two cycles back, the front end three
+  // cycles back and the pending starts one cycle back
   function automatic bit ref_allow(input longint unsigned now);
     snapshot_t regs = ref_history[(now-2)%HISTORY];
     snapshot_t front = ref_history[(now-3)%HISTORY];
+    if (ref_history[(now-1)%HISTORY].start_pending) return 1'b0;
     for (int t = 0; t < NT; t++) begin
       int unsigned ch = regs.channel[t];
       if (regs.armed[t] && front.running[ch] && !beyond_guard(
@@ -447,6 +449,7 @@ module tb_mbp_evt;
       snap.armed[t]   = ref_arm_view(t, now);
     end
     snap.guard = ref_guard;
+    snap.start_pending = ref_queue.size() > 0;
     for (int ch = 0; ch < NC; ch++) begin
       snap.stored[ch]  = evt.stored[ch];
       snap.sample[ch]  = evt.index[ch];
