@@ -103,9 +103,10 @@ module mbp_dfe_fir
     end
   end
 
+  // An idle filter sits in slot 0, so the selects need no term of start_i
   assign busy_o    = slot_q != '0;
   assign active    = start_i || busy_o;
-  assign slot      = start_i ? '0 : slot_q;
+  assign slot      = slot_q;
   assign half_taps = TAPS_W'((taps_i + 1'b1) >> 1);
 
   // ==========================================================================
@@ -121,22 +122,33 @@ module mbp_dfe_fir
   logic [FIR_MULTS-1:0][FIR_COEF_W-1:0] coef_q;
 
   for (genvar m = 0; m < FIR_MULTS; m++) begin : g_select
-    logic [    PAIR_W-1:0] pair;
     logic                  single;
     logic [  SAMPLE_W-1:0] near;
     logic [  SAMPLE_W-1:0] far;
     logic [FIR_COEF_W-1:0] coef;
 
-    assign pair = PAIR_W'(FIR_MULTS) * PAIR_W'(slot) + PAIR_W'(m);
-    assign use_pair[m] = active && (TAPS_W'(pair) < half_taps) && (pair < PAIR_W'(NUM_COEFS));
-    assign single = {pair, 1'b1} == TAPS_W'(taps_i);
+    // Pair use and the middle tap per slot depend on the tap count alone
+    logic [ NUM_SLOTS-1:0] pair_used;
+    logic [ NUM_SLOTS-1:0] pair_single;
+    logic [ NUM_SLOTS-1:0] slot_hot;
+
+    for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+      localparam int unsigned PAIR = FIR_MULTS * s + m;
+
+      assign slot_hot[s]    = slot == SLOT_W'(s);
+      assign pair_used[s]   = (PAIR < NUM_COEFS) && (TAPS_W'(PAIR) < half_taps);
+      assign pair_single[s] = TAPS_W'(2 * PAIR + 1) == taps_i;
+    end
+
+    assign use_pair[m] = active && |(slot_hot & pair_used);
+    assign single      = |(slot_hot & pair_single);
 
     always_comb begin
       near = '0;
       far  = '0;
       coef = '0;
       for (int s = 0; s < NUM_SLOTS; s++) begin
-        if ((slot == SLOT_W'(s)) && (FIR_MULTS * s + m < NUM_COEFS)) begin
+        if (slot_hot[s] && (FIR_MULTS * s + m < NUM_COEFS)) begin
           near = newest_next[FIR_MULTS*s+m];
           far  = oldest_next[OLD_TAPS-1-FIR_MULTS*s-m];
           coef = coefs_i[FIR_MULTS*s+m];

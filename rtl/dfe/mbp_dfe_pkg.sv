@@ -20,7 +20,6 @@ package mbp_dfe_pkg;
   // Filter arithmetic
   localparam int unsigned NUM_SLOTS = CYCLES_PER_SAMPLE;
   localparam int unsigned SLOT_W = 3;
-  localparam int unsigned PAIR_W = 6;
   localparam int unsigned PRE_W = IQ_W + 1;
   localparam int unsigned PROD_W = FIR_COEF_W + PRE_W;
   localparam int unsigned ACC_W = PROD_W + 5;
