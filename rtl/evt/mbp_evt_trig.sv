@@ -250,16 +250,19 @@ module mbp_evt_trig
     end
   end
 
-  // A fired trigger is no longer armed, so a pending start holds the
-  // interrupt until the job starts. Otherwise the interrupt could be taken in
-  // the cycles between the fire and the start and make the job late.
+  // A fired trigger is no longer armed, so it holds the interrupt from its
+  // fire to its start pulse, seen two cycles late like the armed bits.
+  // Otherwise the interrupt could be taken just before the start.
+  logic fired_hold_q;
   logic irq_allow_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      irq_allow_q <= 1'b1;
+      fired_hold_q <= 1'b0;
+      irq_allow_q  <= 1'b1;
     end else begin
-      irq_allow_q <= !(|guard_hold) && !(|pending_q);
+      fired_hold_q <= |(fire | pending_q);
+      irq_allow_q  <= !(|guard_hold) && !fired_hold_q;
     end
   end
 

@@ -415,12 +415,12 @@ module tb_mbp_evt;
     return value;
   endfunction
 
-  // Interrupt guard from the registers two cycles back, the front end three
-  // cycles back and the pending starts one cycle back
+  // Interrupt guard from the registers and the fired or pending starts two
+  // cycles back and the front end three cycles back
   function automatic bit ref_allow(input longint unsigned now);
     snapshot_t regs = ref_history[(now-2)%HISTORY];
     snapshot_t front = ref_history[(now-3)%HISTORY];
-    if (ref_history[(now-1)%HISTORY].start_pending) return 1'b0;
+    if (regs.start_pending) return 1'b0;
     for (int t = 0; t < NT; t++) begin
       int unsigned ch = regs.channel[t];
       if (regs.armed[t] && front.running[ch] && !beyond_guard(
@@ -576,6 +576,7 @@ module tb_mbp_evt;
         end
       end
       if (fired > 1) seen_pair++;
+      if (fired > 0) ref_history[now%HISTORY].start_pending = 1'b1;
     end
 
     // A start leaves the queue after the decisions, which see it pending
