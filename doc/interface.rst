@@ -956,11 +956,9 @@ enters execute. A job start wins over an interrupt in the same cycle. From
 a job start to the WFI that ends the job, the external interrupt is held
 pending and is taken only after that WFI.
 
-The external interrupt is taken only while no job runs, no job start is
-pending and every armed trigger's index is more than ``EVT_GUARD`` samples
-ahead of its channel's next sample index. Otherwise it stays pending. A
-trigger stops being armed when it fires, so the pending start keeps the
-interrupt from being taken in the cycles before its job starts. A handler that
+The external interrupt is taken only while no job runs and while every
+armed trigger's index is more than ``EVT_GUARD`` samples ahead of its
+channel's next sample index. Otherwise it stays pending. A handler that
 returns to WFI within 6 x ``EVT_GUARD`` - 10 cycles of being taken keeps
 every job start on time at decimation 1.
 
@@ -2061,10 +2059,8 @@ sample enters its bank and m the cycle of a register write.
   a later write does not change or cancel a pending start. A core reset
   clears pending starts and ``EVT_JOB_LATE``.
 * The interrupt guard is registered. In cycle c it uses the trigger
-  indices, channels, ``EVT_ARMED`` and ``EVT_GUARD`` of cycle c-2, the
-  channels' next indices of cycle c-3 and the pending starts of cycle c-1.
-  A start is pending from the cycle after its fire decision (S+3) up to and
-  including the cycle of its start pulse. A trigger whose channel is not
+  indices, channels, ``EVT_ARMED`` and ``EVT_GUARD`` of cycle c-2 and the
+  channels' next indices of cycle c-3. A trigger whose channel is not
   running does not hold the interrupt.
 * A source event in cycle m shows in ``EVT_IRQ_STATUS`` from m+1 and on
   ``irq_o`` from m+2. The controller's external interrupt follows the
