@@ -258,7 +258,7 @@ module mbp_dma
       irq_done_q   <= 1'b0;
       irq_error_q  <= 1'b0;
     end else begin
-      irq_done_q  <= irq_done;
+      irq_done_q  <= irq_done && !write_complete;
       irq_error_q <= 1'b0;
 
       if (start) begin
@@ -288,7 +288,9 @@ module mbp_dma
     end
   end
 
-  assign irq_done_o  = irq_done_q;
+  // A SAVE completes at its last B response, which the write path reports a
+  // cycle later, so its pulse leaves at once. A LOAD's pulse is registered.
+  assign irq_done_o  = irq_done_q || (irq_done && write_complete);
   assign irq_error_o = irq_error_q;
 
   // ==========================================================================
