@@ -92,31 +92,31 @@ unit and the top level. Area counts cells and macros.
      - Value
      - Target
    * - Cells, macros included
-     - 233,279
+     - 235,061
      -
    * - Registers (flop bits)
-     - 37,094
+     - 37,095
      -
    * - Macros
      - 152
      -
    * - Area
-     - 105,348 um²
+     - 105,432 um²
      -
    * - Of which macros
      - 73,613 um²
      -
    * - Worst slack, netlist timing
-     - -60.3 ps
+     - +26.4 ps
      - 0 ps
    * - Total negative slack, netlist timing
-     - -3,088 ps
+     - 0 ps
      - 0 ps
    * - Failing endpoints, netlist timing
-     - 91
+     - 0
      - 0
    * - Worst slack, synthesis estimate of the layout
-     - +16 ps
+     - +9 ps
      - 0 ps
 
 Two slack figures are given. The netlist timing uses ideal clocks and wires
@@ -141,123 +141,97 @@ be counted. The table below gives their figures from the same run.
      - Area (um²)
      - Worst slack (ps)
    * - mbp_ctl
-     - 16,624
+     - 16,714
      - 2,448
      - 24
-     - 31,767.9
-     - -60.3
+     - 31,778.0
+     - 26.4
    * - mbp_vseq
-     - 6,453
+     - 6,512
      - 1,265
      - 0
-     - 854.8
-     - 249.7
+     - 856.7
+     - 285.9
    * - mbp_vlsu
-     - 4,637
+     - 4,635
      - 1,515
      - 0
-     - 706.0
-     - 562.8
+     - 705.2
+     - 656.6
    * - mbp_calu
-     - 62,554
+     - 62,788
      - 6,632
      - 0
-     - 7,912.1
-     - 309.3
+     - 7,927.3
+     - 325.6
    * - mbp_mem
-     - 21,810
+     - 21,885
      - 1,112
      - 128
-     - 46,874.7
-     - 88.0
+     - 46,878.9
+     - 282.3
    * - mbp_xbar
-     - 9,940
+     - 10,015
      - 1,638
      - 0
-     - 1,387.0
-     - 372.2
+     - 1,388.7
+     - 375.6
    * - mbp_dma
-     - 21,424
+     - 21,403
      - 5,941
      - 0
-     - 3,144.5
-     - 355.3
+     - 3,143.1
+     - 408.8
    * - mbp_dma_host
-     - 586
+     - 588
      - 169
      - 0
      - 85.6
-     - 1,124.3
+     - 1,310.9
    * - mbp_dma_mbx
      - 1,080
      - 290
      - 0
-     - 155.3
-     - 1,303.9
+     - 154.2
+     - 1,523.6
    * - mbp_dfe
-     - 67,262
+     - 67,972
      - 13,368
      - 0
-     - 9,858.9
-     - 104.6
+     - 9,875.0
+     - 182.7
    * - mbp_evt
-     - 20,539
-     - 2,703
+     - 21,091
+     - 2,704
      - 0
-     - 2,561.1
-     - 274.5
+     - 2,599.2
+     - 780.3
    * - mbp_regdec
-     - 235
+     - 245
      - 7
      - 0
-     - 27.7
-     - 1,640.7
+     - 28.2
+     - 1,892.3
    * - mbp_glb
      - 40
      - 6
      - 0
      - 4.6
-     - 1,490.4
+     - 1,753.2
 
 A unit's slack is that of the worst path ending in it.
 
 Failing Paths
 =============
 
-The failing paths of the netlist timing are listed below, one for each
-group of registers. Levels count the cells on the path, buffers included.
-All three start at the controller's memory-stage valid bit, which decides a
-trap and the redirect that follows it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 7 10 30 45
-
-   * - Slack (ps)
-     - Levels
-     - Unit
-     - Start and end
-     - Cause in the RTL
-   * - -60.3
-     - 25
-     - mbp_ctl
-     - ``u_ctl/mem_valid_q`` to ``u_csr.mcycle_q``
-     - The memory-stage trap decision reaches the cycle counter's update
-   * - -42.7
-     - 27
-     - mbp_ctl
-     - ``u_ctl/mem_valid_q`` to ``u_fetch.ahead_q``
-     - The trap redirect drives the fetch look-ahead
-   * - -12.1
-     - 31
-     - mbp_ctl
-     - ``u_ctl/mem_valid_q`` to an ITCM macro address
-     - The trap redirect drives the instruction memory address
-
-The controller RTL is the same as in a run on this branch that met in every
-unit (+23.7 ps in the controller), so the miss lies within the spread
-between runs described above. The front end has met in every run since
-its filter was pipelined, with between +104.6 ps and +269.5 ps.
+No path fails in the netlist timing of this run. Earlier runs on this
+branch with the front end built missed by up to 60.3 ps in ``mbp_ctl``
+(paths from the memory-stage valid bit, which decides a trap and its
+redirect) and by 34.4 ps in ``mbp_mem`` (an address generator's stride
+register to a macro enable), on RTL of those units identical to this run.
+The spread between runs described above covers both. The front end has met
+in every run since its filter was pipelined, with between +35.7 ps and
++269.5 ps.
 
 Layout Results
 ==============
@@ -311,9 +285,10 @@ Misses
 
 The following items are not met or were not run.
 
-- Setup at 2.713 ns fails in the netlist timing of ``mbp_ctl`` in the last
-  run, which met in an earlier run of the same RTL, and after layout in
-  ``mbp_ctl`` (sections Failing Paths and Layout Results).
+- Setup at 2.713 ns fails after layout in ``mbp_ctl`` (section Layout
+  Results). The netlist timing of the last run meets in every unit, and
+  that of ``mbp_ctl`` has missed in other runs of the same RTL (section
+  Failing Paths).
 - Only the controller and the crossbar were run through layout. The ALU
   datapath (62,632 cells) is over 40,000 cells and has no parameter that
   reduces it.

@@ -35,4 +35,4 @@ check and every missed target, each with its reason.
    * - Layout covers two units
      - Only ``mbp_ctl`` and ``mbp_xbar`` have been taken through layout. ``mbp_calu`` has more than 40,000 cells and its lane count is fixed in the package, so it cannot yet be laid out at reduced size. No routed netlist has been checked by equivalence, and the synthesized netlist has not been simulated from unknown state
    * - Controller setup at 2.713 ns not met
-     - ``make synth`` gives -60.3 ps in the netlist timing of the current build, and between +23.7 ps and -141.1 ps in other recent runs of identical controller RTL, and ``make pnr PNR_UNIT=mbp_ctl`` gives -91.4 ps at the slow corner. In most runs the worst path is a register-bus load forwarded into the ALU in the cycle its data arrives. The first design and one round of fixes have been made. Registering the register-bus read data, at a register-load penalty of 2 cycles, is the planned fix
+     - ``make synth`` gives +26.4 ps in the netlist timing of the current build, and between +34.8 ps and -141.1 ps in other recent runs of identical controller RTL, and ``make pnr PNR_UNIT=mbp_ctl`` gives -91.4 ps at the slow corner. In most runs the worst path is a register-bus load forwarded into the ALU in the cycle its data arrives. The first design and one round of fixes have been made. Registering the register-bus read data, at a register-load penalty of 2 cycles, is the planned fix
