@@ -110,10 +110,10 @@ unit and the top level. Area counts cells and macros.
      - +65.3 ps
      - 0 ps
    * - Total negative slack, netlist timing
-     - -3,088 ps
+     - 0 ps
      - 0 ps
    * - Failing endpoints, netlist timing
-     - 91
+     - 0
      - 0
    * - Worst slack, synthesis estimate of the layout
      - +55 ps
@@ -183,7 +183,7 @@ be counted. The table below gives their figures from the same run.
      - 3,136.0
      - 517.5
    * - mbp_dma_host
-     - 586
+     - 588
      - 169
      - 0
      - 85.4

@@ -147,22 +147,11 @@ module mbp_evt_trig
   // Interrupt guard
   // ==========================================================================
   logic [NUM_TRIGGERS-1:0] guard_hold;
-  logic                    irq_allow_q;
 
   for (genvar t = 0; t < NUM_TRIGGERS; t++) begin : g_guard
     assign guard_hold[t] = guard_live_q[t]
         && (ahead_sign_q[t] || (!ahead_far_q[t] && (ahead_low_q[t] <= guard_q)));
   end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      irq_allow_q <= 1'b1;
-    end else begin
-      irq_allow_q <= !(|guard_hold);
-    end
-  end
-
-  assign irq_allow_o = irq_allow_q;
 
   // ==========================================================================
   // Arming and fire decision
@@ -260,6 +249,24 @@ module mbp_evt_trig
       end
     end
   end
+
+  // A fired trigger is no longer armed, so it holds the interrupt from its
+  // fire to its start pulse, seen two cycles late like the armed bits.
+  // Otherwise the interrupt could be taken just before the start.
+  logic fired_hold_q;
+  logic irq_allow_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      fired_hold_q <= 1'b0;
+      irq_allow_q  <= 1'b1;
+    end else begin
+      fired_hold_q <= |(fire | pending_q);
+      irq_allow_q  <= !(|guard_hold) && !fired_hold_q;
+    end
+  end
+
+  assign irq_allow_o = irq_allow_q;
 
   // ==========================================================================
   // Fire order
