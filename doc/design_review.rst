@@ -61,17 +61,17 @@ not yet written is marked as such. Every named test runs in ``make test``.
      - Six peak searches queued back to back overwrite the single maximum register.
      - Medium
      - The maximum and index enter an 8-entry result FIFO at each search retire. Overflow drops the push and sets a sticky flag.
-     - Not yet written (MAC cluster not built)
+     - top_mac_search (ten searches queued back to back, then a push into the full FIFO with its flag and MAC_FIFO interrupt)
    * - DR-09
      - Broadcast lane k held A[n-k], so lags were stored in reverse order within a group and the earliest-index rule disagreed with argmax.
      - Medium
      - Lane k holds A[n-7+k], so accumulator j of lane k is lag 8j+k.
-     - alu_datapath and top_alu_corr (broadcast lag order). The peak search waits for the MAC cluster
+     - alu_datapath and top_alu_corr (broadcast lag order), top_uc3_search (SEARCH peaks equal numpy argmax, also on two equal-power paths on adjacent lags)
    * - DR-10
      - Against a bank-parallel program with 8 staggered contexts, broadcast reads (N+63)/(8(N+7)) per output, above 1/8.
      - Medium
      - The target is measured against a bank-parallel correlation that reads each lag's window, and the staggered figure is reported beside it.
-     - Not yet written (use-case 3 measurement)
+     - top_uc3_search (bank reads per output from the bank read counters: broadcast 4.98, bank-parallel over each lag's window 256, staggered contexts 32.9)
    * - DR-11
      - With one bank per front-end channel a cluster holds the live buffer at most 6/7 of the time, and the output FIFO would need hundreds of entries.
      - High
@@ -86,12 +86,12 @@ not yet written is marked as such. Every named test runs in ``make test``.
      - 4,096 full-scale MAC products saturate the 40-bit accumulator on ordinary data.
      - Medium
      - A per-instruction product shift of 0 to 4 bits before accumulation.
-     - Not yet written (MAC cluster not built)
+     - top_mac_sat (4096 elements at -6 dBFS, overflow flag with shift 0, exact with shift 2)
    * - DR-14
      - With the add before the twiddle multiply about 1.3% of -6 dBFS transforms fall below 55 dB SQNR.
      - Medium
      - The twiddle multiply comes before the butterfly add (decimation in time).
-     - Not yet written (MAC cluster not built)
+     - top_mac_fft (1024-point transforms at -6 dBFS, bit-exact against the model, minimum SQNR 58.5 dB against a 55 dB target)
    * - R2-1
      - An interrupt taken between jobs, a few cycles before a trigger sample, runs its handler past the start window, so the job starts late by an amount that depends on AXI backpressure.
      - High
