@@ -20,6 +20,8 @@ module mbp_ctl_mul
 
   localparam int unsigned PROD_W = 2 * XLEN;
   localparam int unsigned ROWS = XLEN + 1;
+  localparam int unsigned BLOCK_W = 16;
+  localparam int unsigned BLOCKS = PROD_W / BLOCK_W;
 
   function automatic int unsigned rows_after(input int unsigned levels);
     int unsigned count;
@@ -51,6 +53,7 @@ module mbp_ctl_mul
   logic [PROD_W-1:0]             sum_q;
   logic [PROD_W-1:0]             carry_q;
   logic                          upper_q;
+  logic [BLOCKS-1:0]             block_carry;
   logic [PROD_W-1:0]             product;
 
   // ==========================================================================
@@ -126,7 +129,35 @@ module mbp_ctl_mul
   // ==========================================================================
   // Memory: final add and select
   // ==========================================================================
-  assign product   = PROD_W'(prefix_add(sum_q, carry_q, 1'b0));
+
+  // Carry-select add in 16-bit blocks. Every block adds both ways from the
+  // registers, and only the block carries ripple. This keeps the path short
+  // in any adder form, because synthesis trades spare time for area and
+  // turned one 64-bit adder into a chain that missed the clock.
+  assign block_carry[0] = 1'b0;
+
+  for (genvar b = 0; b < BLOCKS; b++) begin : g_block
+    localparam bit LAST = (b == BLOCKS - 1);
+    localparam int unsigned SUM_W = LAST ? BLOCK_W : BLOCK_W + 1;
+
+    logic [BLOCK_W-1:0] sum_part;
+    logic [BLOCK_W-1:0] carry_part;
+    logic [  SUM_W-1:0] with_zero;
+    logic [  SUM_W-1:0] with_one;
+
+    assign sum_part = sum_q[b*BLOCK_W+:BLOCK_W];
+    assign carry_part = carry_q[b*BLOCK_W+:BLOCK_W];
+    assign with_zero = SUM_W'(prefix_add(ADD_W'(sum_part), ADD_W'(carry_part), 1'b0));
+    assign with_one = SUM_W'(prefix_add(ADD_W'(sum_part), ADD_W'(carry_part), 1'b1));
+
+    assign product[b*BLOCK_W+:BLOCK_W] = block_carry[b] ? with_one[BLOCK_W-1:0] :
+        with_zero[BLOCK_W-1:0];
+
+    if (!LAST) begin : g_carry
+      assign block_carry[b+1] = block_carry[b] ? with_one[BLOCK_W] : with_zero[BLOCK_W];
+    end
+  end
+
   assign product_o = upper_q ? product[PROD_W-1:XLEN] : product[XLEN-1:0];
 
 endmodule
