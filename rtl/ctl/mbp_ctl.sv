@@ -41,6 +41,7 @@ module mbp_ctl
   logic                                      redirect;
   logic                                      early_redirect;
   logic     [       XLEN-1:0]                early_redirect_pc;
+  logic     [       XLEN-1:0]                start_pc;
   // Read by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [       XLEN-1:0]                redirect_pc;
@@ -221,28 +222,23 @@ module mbp_ctl
     end
   end
 
-  always_comb begin
-    if (ex_redirect) begin
-      early_redirect_pc = ex_redirect_pc;
-    end else if (job_take) begin
-      early_redirect_pc = {{(XLEN - ITCM_AW) {1'b0}}, job.entry[ITCM_AW-1:2], 2'b00};
-    end else begin
-      early_redirect_pc = '0;
-    end
-  end
+  assign start_pc = job_take ? {{(XLEN - ITCM_AW) {1'b0}}, job.entry[ITCM_AW-1:2], 2'b00} : '0;
+  assign early_redirect_pc = ex_redirect ? ex_redirect_pc : start_pc;
 
   assign early_redirect = ex_redirect || job_take || boot_q;
-  assign redirect    = mem_trap || early_redirect;
+  assign redirect = mem_trap || early_redirect;
   assign redirect_pc = mem_trap ? mtvec : early_redirect_pc;
   assign fetch_flush = wfi_enter;
 
   mbp_ctl_fetch u_fetch (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .jump_i         (ex_redirect),
+      .jump_pc_i      (ex_redirect_pc),
       .trap_i         (mem_trap),
       .trap_pc_i      (mtvec),
-      .redirect_i     (early_redirect),
-      .redirect_pc_i  (early_redirect_pc),
+      .redirect_i     (job_take || boot_q),
+      .redirect_pc_i  (start_pc),
       .stall_i        (id_hold),
       .flush_i        (fetch_flush),
       .itcm_req_o     (itcm_req),
