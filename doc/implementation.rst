@@ -126,6 +126,8 @@ slack beyond its own estimate for area, so the netlist timing of one unit
 moves from run to run when another unit changes. Six runs of the
 controller RTL before the register-load change gave it between +6.8 ps and
 -230.7 ps. The layout of a unit is the figure that counts for release.
+The controller's figures after the changes of section Worst Paths are given
+there.
 
 The units are kept as modules of their own in synthesis, so that each can
 be counted. The table below gives their figures from the same run.
@@ -218,6 +220,56 @@ A unit's slack is that of the worst path ending in it.
 Worst Paths
 ===========
 
+The controller's worst path ran from the multiplier's carry-save registers
+through the final add of the product to the writeback result
+(``wb_result_q``). The final add was written as one 64-bit prefix adder.
+Synthesis trades spare time for area, and it rebuilt that adder as a carry
+chain of 56 to 59 levels, which missed the clock by 11.8 ps and 98.3 ps in
+two runs of ``make synth``.
+
+The final add is now a carry-select adder of four 16-bit blocks
+(``mbp_ctl_mul.sv``). Each block adds its part of the two rows once with a
+carry-in of 0 and once with a carry-in of 1, and the carry out of the block
+below picks one of the two sums. Only the three block carries form a chain.
+Even a ripple chain of 16 bits leaves most of the cycle, so the area trade
+can no longer bring this path near the clock. The product still leaves the
+memory stage in the same cycle, so the controller timing is unchanged.
+
+The next path ran from DTCM load data, forwarded into a branch compare, to
+the address pins of the ITCM macros, at +24.3 ps and +4.5 ps in two runs.
+The jump decided in execute now picks the fetch address at the last
+multiplexer level, one level after the trap of the memory stage, which held
+that place before. The two never pick in the same cycle, because an
+instruction does not leave execute while a trap is taken.
+
+The table below gives the controller's figures from ``make synth`` after
+both changes. The netlist timing of one RTL does not change between runs,
+but it moves when other units change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - mbp_ctl
+   * - Cells
+     - 16,932
+   * - Registers (flop bits)
+     - 2,457
+   * - Area
+     - 31,802.2 um²
+   * - Worst slack, netlist timing
+     - +166.9 ps
+   * - Worst path
+     - DTCM load data to ITCM macro address, 32 levels
+   * - Worst slack at ``wb_result_q``
+     - +1,647.3 ps
+   * - Failing endpoints
+     - 0
+
+The worst path that starts in the controller ends in the code generator
+(``mem_valid_q`` to ``prep_b_q`` of ``mbp_cgen``, +68.5 ps), so it counts
+for that unit.
 
 Layout Results
 ==============
@@ -246,11 +298,11 @@ corner in parentheses.
      - 0
      - 0
    * - Worst setup slack
-     - +52.2 ps (WC)
+     - +30.2 ps (WC)
      - +78.6 ps (WC)
      - 0 ps
    * - Worst hold slack
-     - +31.8 ps (BC)
+     - +8.7 ps (BC)
      - +11.1 ps (WC)
      - 0 ps
    * - Maximum slew violations
@@ -262,8 +314,15 @@ Every net of both units was routed with no DRC violation, and both units
 meet setup and hold at both corners. The register-bus read data input of
 the controller now reaches only the register file, so the full port budget
 with which a unit run alone times it no longer limits the controller.
-Layout runs of the last three versions of the controller RTL gave between
-+41.9 ps and +120.2 ps of setup slack and at least +31.5 ps of hold slack.
+
+The controller's worst setup path in its own layout runs from port to port
+(``alu_vq.faulted`` to ``mac_vq.push``), for which the port budget on both
+sides leaves 543 ps. Its worst path from register to register runs from
+DTCM load data to the ITCM address, with +146.9 ps (WC). Its worst hold
+path runs from the host TCM write data input to an ITCM macro (+8.7 ps,
+BC). Layout runs of the three versions of the controller RTL before the
+changes of section Worst Paths gave between +41.9 ps and +120.2 ps of setup
+slack and at least +31.5 ps of hold slack.
 
 Hold repair is the last buffering step of global route, and in one
 controller run its buffers on the ITCM address nets, which reach every
