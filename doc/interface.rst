@@ -1964,7 +1964,9 @@ Front end
 Each channel accepts one sample per cycle at most on its AXI4-Stream input
 and holds ``tready`` high while it is enabled and out of reset. A symmetric
 FIR with real 16-bit coefficients and 6 multipliers per channel computes
-only the outputs that the decimation keeps. Each channel writes its outputs
+only the outputs that the decimation keeps. A multiplier applies one
+coefficient to a pre-added symmetric pair of complex samples, so it forms
+the I and Q products together. Each channel writes its outputs
 through its own crossbar port (FE0, FE1) into a buffer of two segments.
 
 Filter
