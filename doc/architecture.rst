@@ -181,7 +181,11 @@ The crossbar registers the port requests, checks ownership in the bank
 cycle, drives the sub-blocks, and registers the return data through a
 multiplexer whose select is the requesting port captured at acceptance.
 That tag is what lets a hand-over take two cycles while the old owner's data
-drains. The ownership table applies an accepted command two cycles after it
+drains. Each bank also keeps a 2-bit register, set when a stream opens, with
+the number of elements per step that its stride places in distinct
+sub-blocks. A step that carries more is refused in the bank cycle like a step
+on a bank its owner does not hold, and the register keeps the stride decode
+off the path to the macro enables. The ownership table applies an accepted command two cycles after it
 is made, through a pending-change register per bank.
 
 DMA and host slave

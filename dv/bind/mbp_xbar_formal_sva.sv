@@ -20,10 +20,12 @@ module mbp_xbar_formal_sva
     input logic   [NUM_BANKS-1:0] pending_i,
 
     // Port steps as presented
-    input logic [NUM_PORTS-1:0]             port_req_i,
-    input logic [NUM_PORTS-1:0]             port_write_i,
-    input logic [NUM_PORTS-1:0][BANK_W-1:0] port_bank_i,
-    input logic [NUM_PORTS-1:0][       2:0] port_count_i,
+    input logic         [NUM_PORTS-1:0]             port_req_i,
+    input logic         [NUM_PORTS-1:0]             port_open_i,
+    input logic         [NUM_PORTS-1:0]             port_write_i,
+    input stream_desc_t [NUM_PORTS-1:0]             port_desc_i,
+    input logic         [NUM_PORTS-1:0][BANK_W-1:0] port_bank_i,
+    input logic         [NUM_PORTS-1:0][       2:0] port_count_i,
 
     // Bank side
     input logic [NUM_BANKS-1:0]            bank_req_i,
@@ -102,10 +104,13 @@ module mbp_xbar_formal_sva
   // ==========================================================================
   // Bank entry, reference model
   // ==========================================================================
-  logic [NUM_PORTS-1:0]             step_req_q;
-  logic [NUM_PORTS-1:0]             step_write_q;
-  logic [NUM_PORTS-1:0][BANK_W-1:0] step_bank_q;
-  logic [NUM_PORTS-1:0][       2:0] step_count_q;
+  logic   [NUM_PORTS-1:0]             step_req_q;
+  logic   [NUM_PORTS-1:0]             step_open_q;
+  logic   [NUM_PORTS-1:0]             step_write_q;
+  logic   [NUM_PORTS-1:0][BANK_W-1:0] step_bank_q;
+  amode_e [NUM_PORTS-1:0]             step_mode_q;
+  logic   [NUM_PORTS-1:0][       1:0] step_stride_q;
+  logic   [NUM_PORTS-1:0][       2:0] step_count_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -113,36 +118,80 @@ module mbp_xbar_formal_sva
     end else begin
       step_req_q <= port_req_i;
     end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      step_mode_q[i]   <= port_desc_i[i].mode;
+      step_stride_q[i] <= port_desc_i[i].stride[1:0];
+    end
+    step_open_q  <= port_open_i;
     step_write_q <= port_write_i;
     step_bank_q  <= port_bank_i;
     step_count_q <= port_count_i;
   end
 
+  // Stream of each bank's generator, as far as sub-blocks go. A hard reset
+  // leaves it LINEAR with stride 0.
+  amode_e [NUM_BANKS-1:0]      stream_mode_q;
+  logic   [NUM_BANKS-1:0][1:0] stream_stride_q;
+
+  // Two elements of a step clash when their offsets agree modulo 4
+  function automatic logic distinct(input amode_e mode, input logic [1:0] stride,
+                                    input logic [2:0] count);
+    logic [SUBBLOCKS-1:0] used;
+    logic                 clash;
+    logic [          1:0] lane;
+    used  = '0;
+    clash = 1'b0;
+    // A count above 4 is checked too, and always clashes
+    for (int n = 0; n < 8; n++) begin
+      lane = 2'(n * int'(stride));
+      if (3'(n) < count) begin
+        clash      = clash || used[lane];
+        used[lane] = 1'b1;
+      end
+    end
+    return (mode == AMODE_BITREV) ? count <= 3'd1 : !clash;
+  endfunction
+
   // The lowest-numbered entering port takes the bank. ALU and MAC steps
   // entering under core reset are dropped and take no part.
-  logic [NUM_BANKS-1:0]             owner_step;
-  logic [NUM_BANKS-1:0]             owner_write;
-  logic [NUM_BANKS-1:0][       2:0] owner_count;
-  logic [NUM_PORTS-1:0]             accepted;
-  logic [NUM_PORTS-1:0][BANK_W-1:0] accepted_bank;
+  logic   [NUM_BANKS-1:0]             owner_step;
+  logic   [NUM_BANKS-1:0]             owner_write;
+  logic   [NUM_BANKS-1:0][       2:0] owner_count;
+  logic   [NUM_BANKS-1:0]             owner_open;
+  amode_e [NUM_BANKS-1:0]             owner_mode;
+  logic   [NUM_BANKS-1:0][       1:0] owner_stride;
+  logic   [NUM_PORTS-1:0]             accepted;
+  logic   [NUM_PORTS-1:0][BANK_W-1:0] accepted_bank;
 
   always_comb begin
     accepted      = '0;
     accepted_bank = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic taken;
-      taken          = 1'b0;
-      owner_step[b]  = 1'b0;
-      owner_write[b] = 1'b0;
-      owner_count[b] = '0;
+      taken           = 1'b0;
+      owner_step[b]   = 1'b0;
+      owner_write[b]  = 1'b0;
+      owner_count[b]  = '0;
+      owner_open[b]   = 1'b0;
+      owner_mode[b]   = AMODE_LINEAR;
+      owner_stride[b] = '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
         logic entering;
+        amode_e mode;
+        logic [1:0] stride;
         entering = step_req_q[i] && (step_bank_q[i] == BANK_W'(b)) &&
             !(core_rst_i && core_owner(PORT_OWNER[i]));
-        if (entering && !taken && (owner_i[b] == PORT_OWNER[i])) begin
+        mode = step_open_q[i] ? step_mode_q[i] : stream_mode_q[b];
+        stride = step_open_q[i] ? step_stride_q[i] : stream_stride_q[b];
+        if (entering && !taken && (owner_i[b] == PORT_OWNER[i]) && distinct(
+                mode, stride, step_count_q[i]
+            )) begin
           owner_step[b]    = 1'b1;
           owner_write[b]   = step_write_q[i];
           owner_count[b]   = step_count_q[i];
+          owner_open[b]    = step_open_q[i];
+          owner_mode[b]    = mode;
+          owner_stride[b]  = stride;
           accepted[i]      = 1'b1;
           accepted_bank[i] = BANK_W'(b);
         end
@@ -153,6 +202,16 @@ module mbp_xbar_formal_sva
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic fields_match;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        stream_mode_q[b]   <= AMODE_LINEAR;
+        stream_stride_q[b] <= '0;
+      end else if (owner_step[b] && owner_open[b]) begin
+        stream_mode_q[b]   <= owner_mode[b];
+        stream_stride_q[b] <= owner_stride[b];
+      end
+    end
 
     assign fields_match = (bank_write_i[b] == owner_write[b]) && (bank_count_i[b] == owner_count[b]);
 

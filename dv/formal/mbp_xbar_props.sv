@@ -22,16 +22,19 @@ module mbp_xbar_props
     input logic   [NUM_BANKS-1:0] pending_i,
 
     // Port steps as presented
-    input logic [NUM_PORTS-1:0]             port_req_i,
-    input logic [NUM_PORTS-1:0]             port_write_i,
-    input logic [NUM_PORTS-1:0][BANK_W-1:0] port_bank_i,
-    input logic [NUM_PORTS-1:0][       2:0] port_count_i,
-    input logic [NUM_PORTS-1:0][ TAG_W-1:0] port_tag_i,
+    input logic         [NUM_PORTS-1:0]             port_req_i,
+    input logic         [NUM_PORTS-1:0]             port_open_i,
+    input logic         [NUM_PORTS-1:0]             port_write_i,
+    input stream_desc_t [NUM_PORTS-1:0]             port_desc_i,
+    input logic         [NUM_PORTS-1:0][BANK_W-1:0] port_bank_i,
+    input logic         [NUM_PORTS-1:0][       2:0] port_count_i,
+    input logic         [NUM_PORTS-1:0][ TAG_W-1:0] port_tag_i,
 
     // Bank side
-    input logic [NUM_BANKS-1:0]      bank_req_i,
-    input logic [NUM_BANKS-1:0]      bank_write_i,
-    input logic [NUM_BANKS-1:0][2:0] bank_count_i,
+    input allow_e [NUM_BANKS-1:0]      allow_i,
+    input logic   [NUM_BANKS-1:0]      bank_req_i,
+    input logic   [NUM_BANKS-1:0]      bank_write_i,
+    input logic   [NUM_BANKS-1:0][2:0] bank_count_i,
 
     // Port returns
     input logic [NUM_PORTS-1:0]            port_rvalid_i,
@@ -134,11 +137,14 @@ module mbp_xbar_props
   // ==========================================================================
   // Bank entry, reference model
   // ==========================================================================
-  logic [NUM_PORTS-1:0]             step_req_q;
-  logic [NUM_PORTS-1:0]             step_write_q;
-  logic [NUM_PORTS-1:0][BANK_W-1:0] step_bank_q;
-  logic [NUM_PORTS-1:0][       2:0] step_count_q;
-  logic [NUM_PORTS-1:0][ TAG_W-1:0] step_tag_q;
+  logic   [NUM_PORTS-1:0]             step_req_q;
+  logic   [NUM_PORTS-1:0]             step_open_q;
+  logic   [NUM_PORTS-1:0]             step_write_q;
+  logic   [NUM_PORTS-1:0][BANK_W-1:0] step_bank_q;
+  amode_e [NUM_PORTS-1:0]             step_mode_q;
+  logic   [NUM_PORTS-1:0][       1:0] step_stride_q;
+  logic   [NUM_PORTS-1:0][       2:0] step_count_q;
+  logic   [NUM_PORTS-1:0][ TAG_W-1:0] step_tag_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -146,28 +152,63 @@ module mbp_xbar_props
     end else begin
       step_req_q <= port_req_i;
     end
+    for (int i = 0; i < NUM_PORTS; i++) begin
+      step_mode_q[i]   <= port_desc_i[i].mode;
+      step_stride_q[i] <= port_desc_i[i].stride[1:0];
+    end
+    step_open_q  <= port_open_i;
     step_write_q <= port_write_i;
     step_bank_q  <= port_bank_i;
     step_count_q <= port_count_i;
     step_tag_q   <= port_tag_i;
   end
 
+  // Stream of each bank's generator, as far as sub-blocks go. A hard reset
+  // leaves it LINEAR with stride 0.
+  amode_e [NUM_BANKS-1:0]      stream_mode_q;
+  logic   [NUM_BANKS-1:0][1:0] stream_stride_q;
+
+  // Two elements of a step clash when their offsets agree modulo 4
+  function automatic logic distinct(input amode_e mode, input logic [1:0] stride,
+                                    input logic [2:0] count);
+    logic [SUBBLOCKS-1:0] used;
+    logic                 clash;
+    logic [          1:0] lane;
+    used  = '0;
+    clash = 1'b0;
+    // A count above 4 is checked too, and always clashes
+    for (int n = 0; n < 8; n++) begin
+      lane = 2'(n * int'(stride));
+      if (3'(n) < count) begin
+        clash      = clash || used[lane];
+        used[lane] = 1'b1;
+      end
+    end
+    return (mode == AMODE_BITREV) ? count <= 3'd1 : !clash;
+  endfunction
+
   // The lowest-numbered entering port takes the bank. ALU and MAC steps
   // entering under core reset are dropped and take no part.
-  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] first;
-  logic [NUM_BANKS-1:0]                owner_step;
-  logic [NUM_BANKS-1:0]                owner_write;
-  logic [NUM_BANKS-1:0][          2:0] owner_count;
-  logic [NUM_PORTS-1:0]                accepted;
+  logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] first;
+  logic   [NUM_BANKS-1:0]                owner_step;
+  logic   [NUM_BANKS-1:0]                owner_write;
+  logic   [NUM_BANKS-1:0][          2:0] owner_count;
+  logic   [NUM_BANKS-1:0]                owner_open;
+  amode_e [NUM_BANKS-1:0]                owner_mode;
+  logic   [NUM_BANKS-1:0][          1:0] owner_stride;
+  logic   [NUM_PORTS-1:0]                accepted;
 
   always_comb begin
     accepted = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       logic taken;
-      taken          = 1'b0;
-      owner_step[b]  = 1'b0;
-      owner_write[b] = 1'b0;
-      owner_count[b] = '0;
+      taken           = 1'b0;
+      owner_step[b]   = 1'b0;
+      owner_write[b]  = 1'b0;
+      owner_count[b]  = '0;
+      owner_open[b]   = 1'b0;
+      owner_mode[b]   = AMODE_LINEAR;
+      owner_stride[b] = '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
         logic entering;
         entering = step_req_q[i] && (step_bank_q[i] == BANK_W'(b)) &&
@@ -175,24 +216,52 @@ module mbp_xbar_props
         first[b][i] = entering && !taken;
         taken = taken || entering;
         if (first[b][i] && (owner_i[b] == PORT_OWNER[i])) begin
-          owner_step[b]  = 1'b1;
-          owner_write[b] = step_write_q[i];
-          owner_count[b] = step_count_q[i];
-          accepted[i]    = 1'b1;
+          amode_e       mode;
+          logic   [1:0] stride;
+          mode   = step_open_q[i] ? step_mode_q[i] : stream_mode_q[b];
+          stride = step_open_q[i] ? step_stride_q[i] : stream_stride_q[b];
+          if (distinct(mode, stride, step_count_q[i])) begin
+            owner_step[b]   = 1'b1;
+            owner_write[b]  = step_write_q[i];
+            owner_count[b]  = step_count_q[i];
+            owner_open[b]   = step_open_q[i];
+            owner_mode[b]   = mode;
+            owner_stride[b] = stride;
+            accepted[i]     = 1'b1;
+          end
         end
       end
     end
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic fields_match;
+    logic   fields_match;
+    allow_e expected_allow;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        stream_mode_q[b]   <= AMODE_LINEAR;
+        stream_stride_q[b] <= '0;
+      end else if (owner_step[b] && owner_open[b]) begin
+        stream_mode_q[b]   <= owner_mode[b];
+        stream_stride_q[b] <= owner_stride[b];
+      end
+    end
 
     assign fields_match = (bank_write_i[b] == owner_write[b]) && (bank_count_i[b] == owner_count[b]);
+
+    // Ties the design's stored reach to the reference stream for induction
+    always_comb begin
+      expected_allow = ALLOW_ONE;
+      if (distinct(stream_mode_q[b], stream_stride_q[b], 3'd2)) expected_allow = ALLOW_TWO;
+      if (distinct(stream_mode_q[b], stream_stride_q[b], 3'd4)) expected_allow = ALLOW_FOUR;
+    end
 
     always_comb begin
       if (!init_q) begin
         owner_steps_only : assert (bank_req_i[b] == owner_step[b]);
         owner_step_fields : assert (!bank_req_i[b] || fields_match);
+        reach_matches_stream : assert (allow_i[b] == expected_allow);
       end
     end
   end
@@ -235,6 +304,9 @@ module mbp_xbar_props
   always_comb begin
     if (!init_q) begin
       read_returned : cover (port_rvalid_i[0] && port_rvalid_i[3]);
+      continued_step_clashes :
+      cover (step_req_q[4] && !step_open_q[4] && (step_bank_q[4] == 3'd4) &&
+             (owner_i[4] == OWNER_MAC) && !owner_step[4]);
       owner_changed : cover (g_table[2].by_command && (owner_i[2] != OWNER_NONE));
       return_during_handover :
       cover (port_rvalid_i[6] && (owner_q[5] == OWNER_DMA) && (owner_i[5] == OWNER_FE));

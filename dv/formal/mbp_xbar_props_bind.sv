@@ -26,6 +26,17 @@ bind mbp_xbar mbp_xbar_props #(
       ports[1].req,
       ports[0].req
     }),
+    .port_open_i({
+      ports[8].open,
+      ports[7].open,
+      ports[6].open,
+      ports[5].open,
+      ports[4].open,
+      ports[3].open,
+      ports[2].open,
+      ports[1].open,
+      ports[0].open
+    }),
     .port_write_i({
       ports[8].write,
       ports[7].write,
@@ -47,6 +58,17 @@ bind mbp_xbar mbp_xbar_props #(
       ports[2].bank,
       ports[1].bank,
       ports[0].bank
+    }),
+    .port_desc_i({
+      ports[8].desc,
+      ports[7].desc,
+      ports[6].desc,
+      ports[5].desc,
+      ports[4].desc,
+      ports[3].desc,
+      ports[2].desc,
+      ports[1].desc,
+      ports[0].desc
     }),
     .port_count_i({
       ports[8].count,
@@ -70,6 +92,7 @@ bind mbp_xbar mbp_xbar_props #(
       ports[1].wdata[0][7:0],
       ports[0].wdata[0][7:0]
     }),
+    .allow_i(allow_q),
     .bank_req_i(bank_req),
     .bank_write_i(bank_write),
     .bank_count_i(bank_count),

@@ -25,8 +25,9 @@ module mbp_mem
         .rdata_o (banks[b].rdata)
     );
 
-    // Ownership and collisions are decided in the crossbar, so a bank never
-    // refuses a step it is given. The bank number is implied by the link.
+    // Ownership, collisions and sub-block clashes are decided in the
+    // crossbar, so a bank never refuses a step it is given. The bank number
+    // is implied by the link.
     assign banks[b].refused = 1'b0;
   end
 

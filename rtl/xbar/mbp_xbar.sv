@@ -26,6 +26,7 @@ module mbp_xbar
   logic         [NUM_PORTS-1:0][NUM_BANKS-1:0] in_select_q;
   stream_desc_t [NUM_PORTS-1:0]                in_desc_q;
   logic         [NUM_PORTS-1:0][          2:0] in_count_q;
+  allow_e       [NUM_PORTS-1:0]                in_allow_q;
   row_t         [NUM_PORTS-1:0]                in_wdata_q;
 
   logic         [NUM_PORTS-1:0][NUM_BANKS-1:0] select;
@@ -50,6 +51,7 @@ module mbp_xbar
         in_select_q[i] <= select[i];
         in_desc_q[i]   <= ports[i].desc;
         in_count_q[i]  <= ports[i].count;
+        in_allow_q[i]  <= stream_allow(ports[i].desc.mode, ports[i].desc.stride[1:0]);
         in_wdata_q[i]  <= ports[i].wdata;
       end
     end
@@ -116,6 +118,23 @@ module mbp_xbar
   assign own.owner = owner;
 
   // ==========================================================================
+  // Sub-block reach of each bank's stream
+  // ==========================================================================
+
+  // The reach of a stream is decoded when its step is presented and kept
+  // per bank once the stream opens, so the entry cycle compares only the
+  // count. A step that continues a stream beyond its reach is refused, as
+  // a refused first step can leave the bank's earlier stream in place.
+  allow_e [NUM_BANKS-1:0]                allow_q;
+  logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] fits;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fits
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_port
+      assign fits[b][i] = step_fits(in_count_q[i], in_open_q[i] ? in_allow_q[i] : allow_q[b]);
+    end
+  end
+
+  // ==========================================================================
   // Bank entry and ownership check
   // ==========================================================================
 
@@ -125,6 +144,7 @@ module mbp_xbar
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] grant;
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] holds;
   logic [NUM_PORTS-1:0]                owner_ok;
+  logic [NUM_PORTS-1:0]                reach_ok;
   logic [NUM_PORTS-1:0]                accept;
   logic [NUM_PORTS-1:0]                refuse;
 
@@ -145,11 +165,13 @@ module mbp_xbar
       logic granted;
       granted     = 1'b0;
       owner_ok[i] = 1'b0;
+      reach_ok[i] = 1'b0;
       for (int b = 0; b < NUM_BANKS; b++) begin
         granted     = granted | grant[b][i];
         owner_ok[i] = owner_ok[i] | (in_select_q[i][b] & holds[b][i]);
+        reach_ok[i] = reach_ok[i] | (in_select_q[i][b] & fits[b][i]);
       end
-      accept[i] = granted && owner_ok[i];
+      accept[i] = granted && owner_ok[i] && reach_ok[i];
       refuse[i] = live[i] && !accept[i];
     end
   end
@@ -158,24 +180,36 @@ module mbp_xbar
   // Bank requests
   // ==========================================================================
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    logic         open;
-    stream_desc_t desc;
-    row_t         wdata;
+    logic                              open;
+    logic         [$bits(allow_e)-1:0] open_allow;
+    stream_desc_t                      desc;
+    row_t                              wdata;
 
     always_comb begin
       bank_req[b]   = 1'b0;
       bank_write[b] = 1'b0;
       bank_count[b] = '0;
       open          = 1'b0;
+      open_allow    = '0;
       desc          = '0;
       wdata         = '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
-        bank_req[b]   = bank_req[b] | (grant[b][i] & holds[b][i]);
+        bank_req[b]   = bank_req[b] | (grant[b][i] & holds[b][i] & fits[b][i]);
         bank_write[b] = bank_write[b] | (grant[b][i] & in_write_q[i]);
         bank_count[b] = bank_count[b] | ({3{grant[b][i]}} & in_count_q[i]);
         open          = open | (grant[b][i] & in_open_q[i]);
+        open_allow    = open_allow | ({$bits(allow_e) {grant[b][i]}} & in_allow_q[i]);
         desc          = desc | ({$bits(stream_desc_t) {grant[b][i]}} & in_desc_q[i]);
         wdata         = wdata | ({$bits(row_t) {grant[b][i]}} & in_wdata_q[i]);
+      end
+    end
+
+    // A hard reset leaves the generator at stride 0
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        allow_q[b] <= ALLOW_ONE;
+      end else if (bank_req[b] && open) begin
+        allow_q[b] <= allow_e'(open_allow);
       end
     end
 

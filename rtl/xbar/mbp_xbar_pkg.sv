@@ -30,6 +30,28 @@ package mbp_xbar_pkg;
   localparam int unsigned OWN_FIELD_W = 3;
   localparam int unsigned TABLE_NIBBLE = 4;
 
+  // ==========================================================================
+  // Elements per step in distinct sub-blocks
+  // ==========================================================================
+  typedef enum logic [1:0] {
+    ALLOW_ONE  = 2'd0,
+    ALLOW_TWO  = 2'd1,
+    ALLOW_FOUR = 2'd2
+  } allow_e;
+
+  // Only the stride modulo 4 matters, because circular bases and lengths are
+  // multiples of 4
+  function automatic allow_e stream_allow(input amode_e mode, input logic [1:0] stride_low);
+    if (mode == AMODE_BITREV) return ALLOW_ONE;
+    if (stride_low[0]) return ALLOW_FOUR;
+    if (stride_low[1]) return ALLOW_TWO;
+    return ALLOW_ONE;
+  endfunction
+
+  function automatic logic step_fits(input logic [2:0] count, input allow_e allow);
+    return count <= (3'd1 << allow);
+  endfunction
+
   // Cores in reset lose their banks and their port steps
   function automatic bit core_owner(input owner_e owner);
     return owner == OWNER_ALU || owner == OWNER_MAC;
