@@ -191,6 +191,7 @@ module tb_xbar;
   int unsigned                      n_cmd_ok = 0;
   int unsigned                      n_cmd_rejected = 0;
   int unsigned                      n_collisions = 0;
+  int unsigned                      n_clashes = 0;
   int unsigned                      n_count_size       [      1:4];
   int unsigned                      n_mode_steps       [        3];
   int unsigned                      n_port_steps       [NUM_PORTS];
@@ -220,6 +221,21 @@ module tb_xbar;
       end
       default: return modulo(desc.offset + n * desc.stride, 4096);
     endcase
+  endfunction
+
+  // Whether the elements of a step fall into distinct sub-blocks, from the
+  // offsets of the stream it opens or continues. A bit-reversed step carries
+  // exactly 1 element.
+  function automatic bit step_distinct(input desc_t desc, input int first_index, input int count);
+    bit used[4];
+    if (desc.mode == AMODE_BITREV && count > 1) return 1'b0;
+    for (int k = 0; k < 4; k++) used[k] = 1'b0;
+    for (int k = 0; k < count; k++) begin
+      int lane = element_offset(desc, first_index + k) % 4;
+      if (used[lane]) return 1'b0;
+      used[lane] = 1'b1;
+    end
+    return 1'b1;
   endfunction
 
   function automatic bit is_core(input owner_e owner);
@@ -525,19 +541,24 @@ module tb_xbar;
     for (int i = 0; i < NUM_PORTS; i++) begin
       step_t step = entering[i];
       bit    live;
+      bit    owned;
+      bit    distinct;
       exp_refused[i] = 1'b0;
       live = step.valid && rst_n && !(core_rst && is_core(OWNER_OF[i]));
       if (!live) continue;
       if (taken[step.bank]) n_collisions++;
-      if (taken[step.bank] || m_owner[step.bank] != OWNER_OF[i]) begin
-        taken[step.bank] = 1'b1;
-        exp_refused[i] = 1'b1;
-        exp_own_refused[OWNER_OF[i]] = 1'b1;
-        n_refused++;
+      owned = !taken[step.bank] && m_owner[step.bank] == OWNER_OF[i];
+      distinct = step.open ? step_distinct(step.desc, 0, step.count) :
+          step_distinct(m_agen_desc[step.bank], m_agen_index[step.bank], step.count);
+      taken[step.bank] = 1'b1;
+      if (owned && distinct) begin
+        accept_step(i, step);
         continue;
       end
-      taken[step.bank] = 1'b1;
-      accept_step(i, step);
+      if (owned) n_clashes++;
+      exp_refused[i] = 1'b1;
+      exp_own_refused[OWNER_OF[i]] = 1'b1;
+      n_refused++;
     end
   endtask
 
@@ -1075,6 +1096,95 @@ module tb_xbar;
     expect_true(regbus.rdata == 32'h0000_0100, "counter write wins over its cycle's samples");
   endtask
 
+  // A store stream whose first step is refused leaves bank 4 at an earlier
+  // stride-4 stream, so its later steps of 4 would put all their elements
+  // into one sub-block. Such steps, and a stream opened with more elements
+  // than its stride allows, are refused, write nothing and are not counted.
+  task automatic test_subblock_clash();
+    desc_t by_four = '{
+        offset: 1020,
+        stride: 4,
+        mode: AMODE_LINEAR,
+        cbase: 0,
+        clen: 0,
+        span: 0
+    };
+    desc_t by_one = '{offset: 200, stride: 1, mode: AMODE_LINEAR, cbase: 0, clen: 0, span: 0};
+    desc_t by_two = '{
+        offset: 3000,
+        stride: 2,
+        mode: AMODE_LINEAR,
+        cbase: 0,
+        clen: 0,
+        span: 0
+    };
+    desc_t word_desc = '{
+        offset: 1028,
+        stride: 1,
+        mode: AMODE_LINEAR,
+        cbase: 0,
+        clen: 0,
+        span: 0
+    };
+    step_t marker;
+    longint unsigned at;
+    longint unsigned m;
+    int unsigned clashes_before = n_clashes;
+    quiesce(2);
+    set_owner(4, OWNER_MAC);
+
+    // Elements 0 and 1 of a stride-4 stream at 1020
+    at = cyc + 2;
+    plan_write(at, 12'h064, 32'h0);
+    plan_step(at + 1, PORT_MAC_S, make_step(4, 1'b1, 1'b1, by_four, 1));
+    plan_step(at + 2, PORT_MAC_S, make_step(4, 1'b1, 1'b0, by_four, 1));
+
+    // Bank lent to the DMA for steps entering in m+2 and m+3
+    m = at + 4;
+    plan_command(m, 1'b0, command(OWN_TRANSFER, 4, OWNER_MAC, OWNER_DMA));
+    plan_command(m + 2, 1'b0, command(OWN_TRANSFER, 4, OWNER_DMA, OWNER_MAC));
+    plan_step(m + 2, PORT_MAC_S, make_step(4, 1'b1, 1'b1, by_one, 4));
+    plan_step(m + 3, PORT_MAC_S, make_step(4, 1'b1, 1'b0, by_one, 4));
+    plan_step(m + 4, PORT_MAC_S, make_step(4, 1'b1, 1'b0, by_one, 4));
+    marker = make_step(4, 1'b1, 1'b0, by_one, 1);
+    marker.fixed_data = 1'b1;
+    marker.wdata[0] = 32'h5A5A_0404;
+    plan_step(m + 5, PORT_MAC_S, marker);
+    plan_step(m + 6, PORT_MAC_S, make_step(4, 1'b1, 1'b0, by_one, 2));
+    plan_step(m + 7, PORT_MAC_S, make_step(4, 1'b1, 1'b1, by_two, 4));
+    plan_step(m + 8, PORT_MAC_S, make_step(4, 1'b1, 1'b1, by_two, 2));
+    plan_step(m + 9, PORT_MAC_S, make_step(4, 1'b1, 1'b0, by_two, 2));
+    plan_step(m + 10, PORT_MAC_S, make_step(4, 1'b1, 1'b0, by_two, 3));
+    plan_read(m + 14, 12'h064);
+    plan_step(m + 16, PORT_MAC_A, make_step(4, 1'b0, 1'b1, word_desc, 1));
+
+    // Refused in p+2: the first step by owner, then by sub-block
+    wait_cycle(m + 4);
+    expect_true(mon_refused[PORT_MAC_S] === 1'b1, "clash: first store not refused");
+    for (int p = 3; p <= 10; p++) begin
+      bit refused = p inside {3, 4, 6, 7, 10};
+      wait_cycle(m + longint'(p) + 2);
+      expect_true(mon_refused[PORT_MAC_S] === refused && own.refused[OWNER_MAC] === refused,
+                  $sformatf(
+                  "clash: store presented in m+%0d refused %b, expected %b",
+                  p,
+                  mon_refused[PORT_MAC_S],
+                  refused
+                  ));
+    end
+
+    // Samples written: 1 + 1 at stride 4, the marker, 2 + 2 at stride 2
+    wait_cycle(m + 15);
+    expect_true(regbus.rdata == 32'd7, $sformatf(
+                "clash: XBAR_WR_COUNT(4) %0d, expected 7", regbus.rdata));
+
+    // The marker is element 2 of the stride-4 stream
+    wait_cycle(m + 19);
+    expect_true(mon_rvalid[PORT_MAC_A] === 1'b1 && mon_rdata[PORT_MAC_A][0] === 32'h5A5A_0404,
+                "clash: marker not at offset 1028");
+    expect_true(n_clashes - clashes_before == 5, "clash: model did not see five clashes");
+  endtask
+
   task automatic test_core_reset(input bit directed_first_step);
     longint unsigned at = cyc + 5;
     int              bank_dma = -1;
@@ -1209,7 +1319,9 @@ module tb_xbar;
                 "xbar_cex_2: the write did not land");
   endtask
 
+  // Random commands still in flight would race the ownership set-up
   task automatic run_random(input int unsigned cycles);
+    quiesce(2);
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (m_owner[b] == OWNER_NONE) set_owner(b, owner_e'(1 + rnd(4)));
     end
@@ -1276,6 +1388,7 @@ module tb_xbar;
     test_refusals();
     test_commands();
     test_counter_race();
+    test_subblock_clash();
     run_random(RANDOM_CYCLES);
     test_core_reset(1'b0);
     run_random(RANDOM_CYCLES / 4);
@@ -1311,6 +1424,7 @@ module tb_xbar;
              n_accepted, n_refused, n_drained);
     $display("tb_xbar: commands %0d accepted, %0d rejected, %0d collisions, %0d wraps in a step",
              n_cmd_ok, n_cmd_rejected, n_collisions, n_step_wraps);
+    $display("tb_xbar: %0d steps refused for a sub-block clash", n_clashes);
     $display("tb_xbar: steps by size %0d %0d %0d %0d, by mode %0d %0d %0d", n_count_size[1],
              n_count_size[2], n_count_size[3], n_count_size[4], n_mode_steps[0], n_mode_steps[1],
              n_mode_steps[2]);
