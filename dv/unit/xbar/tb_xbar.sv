@@ -467,6 +467,13 @@ module tb_xbar;
     end
     start_stream(port, bank, port_writes(port), desc, 1 + rnd(chance(90) ? 40 : 400), size,
                  interval);
+
+    // Now and then a stream without a descriptor continues whatever its bank
+    // holds, with steps that may share a sub-block
+    if (!single && chance(5)) begin
+      streams[port].first = 1'b0;
+      streams[port].size  = 1 + rnd(4);
+    end
   endtask
 
   // ==========================================================================
@@ -1416,7 +1423,8 @@ module tb_xbar;
       for (int i = 0; i < NUM_PORTS; i++) begin
         expect_true(n_port_steps[i] > 0, $sformatf("port %0d idle", i));
       end
-      expect_true(n_refused > 0 && n_cmd_rejected > 0 && n_drained > 0, "a goal was not reached");
+      expect_true(n_refused > 0 && n_cmd_rejected > 0 && n_drained > 0 && n_clashes > 0,
+                  "a goal was not reached");
     end
     expect_true(mbp_tb_pkg::pending_expected_errors() == 0, "an armed check never fired");
 
