@@ -27,11 +27,19 @@ module mbp_xbar
   stream_desc_t [NUM_PORTS-1:0]                in_desc_q;
   logic         [NUM_PORTS-1:0][          2:0] in_count_q;
   allow_e       [NUM_PORTS-1:0]                in_allow_q;
+  allow_e       [NUM_PORTS-1:0]                in_need_q;
+  logic         [NUM_PORTS-1:0]                in_open_fits_q;
   row_t         [NUM_PORTS-1:0]                in_wdata_q;
 
   logic         [NUM_PORTS-1:0][NUM_BANKS-1:0] select;
 
   for (genvar i = 0; i < NUM_PORTS; i++) begin : g_in
+    allow_e stream_reach;
+    allow_e step_reach;
+
+    assign stream_reach = stream_allow(ports[i].desc.mode, ports[i].desc.stride[1:0]);
+    assign step_reach   = step_need(ports[i].count);
+
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_select
       assign select[i][b] = ports[i].req && (ports[i].bank == BANK_W'(b));
     end
@@ -46,13 +54,15 @@ module mbp_xbar
 
     always_ff @(posedge clk_i) begin
       if (ports[i].req) begin
-        in_open_q[i]   <= ports[i].open;
-        in_write_q[i]  <= ports[i].write;
-        in_select_q[i] <= select[i];
-        in_desc_q[i]   <= ports[i].desc;
-        in_count_q[i]  <= ports[i].count;
-        in_allow_q[i]  <= stream_allow(ports[i].desc.mode, ports[i].desc.stride[1:0]);
-        in_wdata_q[i]  <= ports[i].wdata;
+        in_open_q[i]      <= ports[i].open;
+        in_write_q[i]     <= ports[i].write;
+        in_select_q[i]    <= select[i];
+        in_desc_q[i]      <= ports[i].desc;
+        in_count_q[i]     <= ports[i].count;
+        in_allow_q[i]     <= stream_reach;
+        in_need_q[i]      <= step_reach;
+        in_open_fits_q[i] <= (step_reach <= stream_reach);
+        in_wdata_q[i]     <= ports[i].wdata;
       end
     end
   end
@@ -121,16 +131,16 @@ module mbp_xbar
   // Sub-block reach of each bank's stream
   // ==========================================================================
 
-  // The reach of a stream is decoded when its step is presented and kept
-  // per bank once the stream opens, so the entry cycle compares only the
-  // count. A step that continues a stream beyond its reach is refused, as
+  // The reach of a stream and the reach a step needs are decoded when the
+  // step is presented, and the stream's reach is kept per bank once it
+  // opens, so the entry cycle only compares two 2-bit codes. A step that continues a stream beyond its reach is refused, as
   // a refused first step can leave the bank's earlier stream in place.
   allow_e [NUM_BANKS-1:0]                allow_q;
   logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] fits;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fits
     for (genvar i = 0; i < NUM_PORTS; i++) begin : g_port
-      assign fits[b][i] = step_fits(in_count_q[i], in_open_q[i] ? in_allow_q[i] : allow_q[b]);
+      assign fits[b][i] = in_open_q[i] ? in_open_fits_q[i] : (in_need_q[i] <= allow_q[b]);
     end
   end
 

@@ -36,7 +36,8 @@ package mbp_xbar_pkg;
   typedef enum logic [1:0] {
     ALLOW_ONE  = 2'd0,
     ALLOW_TWO  = 2'd1,
-    ALLOW_FOUR = 2'd2
+    ALLOW_FOUR = 2'd2,
+    ALLOW_OVER = 2'd3
   } allow_e;
 
   // Only the stride modulo 4 matters, because circular bases and lengths are
@@ -48,8 +49,12 @@ package mbp_xbar_pkg;
     return ALLOW_ONE;
   endfunction
 
-  function automatic logic step_fits(input logic [2:0] count, input allow_e allow);
-    return count <= (3'd1 << allow);
+  // Smallest reach that holds a step of count elements
+  function automatic allow_e step_need(input logic [2:0] count);
+    if (count <= 3'd1) return ALLOW_ONE;
+    if (count == 3'd2) return ALLOW_TWO;
+    if (count <= 3'd4) return ALLOW_FOUR;
+    return ALLOW_OVER;
   endfunction
 
   // Cores in reset lose their banks and their port steps
