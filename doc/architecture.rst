@@ -184,9 +184,10 @@ That tag is what lets a hand-over take two cycles while the old owner's data
 drains. Each bank also keeps a 2-bit register, set when a stream opens, with
 the number of elements per step that its stride places in distinct
 sub-blocks. A step that carries more is refused in the bank cycle like a step
-on a bank its owner does not hold, and the register keeps the stride decode
-off the path to the macro enables. The ownership table applies an accepted command two cycles after it
-is made, through a pending-change register per bank.
+on a bank its owner does not hold. The stride and the step's count are both
+decoded when the step is presented, which keeps the refusal off the path to
+the macro enables. The ownership table applies an accepted command two
+cycles after it is made, through a pending-change register per bank.
 
 DMA and host slave
 ==================
