@@ -49,7 +49,7 @@ COVERAGE_GATE       ?= 0
 
 ASAP7_DIR = $(FLOW_HOME)/platforms/asap7
 
-SYNTH_BUILD    := default
+SYNTH_BUILD    ?= default
 SYNTH_SDC      := syn/mbp_top.sdc
 SYNTH_DIR       = $(BUILD_DIR)/synth
 SYNTH_PATHS    := 10
@@ -57,6 +57,10 @@ SYNTH_UNITS    := mbp_ctl=u_ctl mbp_vseq=u_alu.u_vseq mbp_vlsu=u_alu.u_vlsu mbp_
                   mbp_mac_cluster=u_mac mbp_vseq=u_mac/u_vseq mbp_vlsu=u_mac/u_vlsu mbp_cmac=u_mac/u_cmac \
                   mbp_mem=u_mem mbp_xbar=u_xbar mbp_dma=u_dma mbp_dma_host=u_host mbp_dma_mbx=u_mbx \
                   mbp_dfe=g_dfe.u_dfe mbp_evt=u_evt mbp_regdec=u_regdec mbp_glb=u_glb mbp_cgen=g_cgen.u_cgen
+# The build without the optional units keeps the units it has
+ifeq ($(SYNTH_BUILD),min)
+SYNTH_UNITS    := $(filter-out mbp_dfe=% mbp_cgen=%,$(SYNTH_UNITS))
+endif
 SYNTH_KEEP     := $(sort $(foreach unit,$(SYNTH_UNITS),$(firstword $(subst =, ,$(unit)))))
 SYNTH_LIBS      = $(addprefix $(ASAP7_DIR)/lib/NLDM/asap7sc7p5t_, \
                       AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
