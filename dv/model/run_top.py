@@ -12,7 +12,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from mbp_model import iss, xbar  # noqa: E402
+from mbp_model import dfe, evt, iss, xbar  # noqa: E402
 from mbp_model.ctl_timing import Commit, Controller, ModelError  # noqa: E402
 from mbp_model.dma import Dma, DmaModelError, SystemMemory, read_rows, ROW_BYTES  # noqa: E402
 from mbp_model.glb import Global  # noqa: E402
@@ -168,7 +168,8 @@ class SignalledMailbox(Mailbox):
 
 
 class TopModel:
-    def __init__(self, words, data, memory, max_cycles, measured=None, core_reset=None):
+    def __init__(self, words, data, memory, max_cycles, measured=None, core_reset=None, setup=None, write_responses=None):
+        setup = setup or {}
         self.words = words
         self.max_cycles = max_cycles
         self.measured = measured
@@ -196,15 +197,50 @@ class TopModel:
         self.registers.attach(3, self.dma)
         self.registers.attach(4, VseqRegisters(self.alu))
         self.registers.attach(8, self.mailbox)
+
+        # Front end and triggers
+        self.events = evt.Events()
+        self.front_end = dfe.FrontEnd(self.ownership, self.banks, raise_event=self.raise_event, report=self.events.report)
+        self.events.front_end = self.front_end
+        self.front_end.before = self.settle_alu
+        self.schedules = []
+        for channel, spec in enumerate(setup.get("antennas", [])):
+            beats = dfe.beat_schedule(spec) if spec else []
+            self.schedules.append(beats)
+            self.front_end.load_beats(channel, beats)
+        self.registers.attach(1, self.events)
+        self.registers.attach(7, self.front_end)
+        self.dma.write_responses = write_responses
+        self.dma.before_start = self.before_dma
+        alu_execute = self.alu.execute
+
+        def execute(operation):
+            accesses = [access.cycle for access in operation.reads + operation.stores]
+            self.front_end.advance(max(accesses + [operation.start]) + 1, settle=False)
+            alu_execute(operation)
+
+        self.alu.execute = execute
         self.controller = self.new_controller(data)
         self.runs = []
 
+    def settle_alu(self, cycle):
+        self.alu.resolve(cycle + 1)
+
+    def before_dma(self, cycle):
+        self.alu.resolve(cycle)
+        self.front_end.advance(cycle)
+
     def new_controller(self, data):
         clusters = {iss.ALU: self.alu, iss.MAC: AbsentCluster()}
-        return Controller(self.words, data, Scenario(max_cycles=self.max_cycles), device=self.registers, clusters=clusters)
+        scenario = Scenario(max_cycles=self.max_cycles)
+        scenario.irq_ext = evt.ExternalLevel(self.events)
+        scenario.irq_allow = evt.GuardLevel(self.events)
+        controller = Controller(self.words, data, scenario, device=self.registers, clusters=clusters)
+        controller.job_source = self.events
+        return controller
 
     def raise_event(self, bit, cycle):
-        self.registers.values[EVT_IRQ_STATUS] |= 1 << bit
+        self.events.raise_event(bit, cycle)
 
     def run(self):
         try:
@@ -293,6 +329,12 @@ def main():
     parser.add_argument("--events", help="traps, interrupts, job starts and DMA lists")
     parser.add_argument("--compare-commits", help="RTL commit log to compare with --out")
     parser.add_argument("--compare-retire-alu", help="RTL ALU retire log to compare with --retire-alu")
+    parser.add_argument("--antennas", help="folder for the antenna beat schedules and channel reset windows")
+    parser.add_argument("--write-responses", help="testbench log of AXI write response cycles, for DMA_DONE")
+    parser.add_argument("--compare-antennas", help="testbench log of accepted antenna beats to compare")
+    parser.add_argument("--jobs", action="store_true", help="compare every job start and end with the RTL commit log")
+    parser.add_argument("--filter-check", action="store_true", help="compare the filter outputs with a floating-point filter")
+    parser.add_argument("--expect", action="append", default=[], help="NAME=COUNT: a case the run must contain")
     args = parser.parse_args()
     if args.compare_commits and not args.out or args.compare_retire_alu and not args.retire_alu:
         parser.error("a comparison needs the predicted file it compares with (--out, --retire-alu)")
@@ -306,6 +348,7 @@ def main():
         memory = build_memory(setup, args.sysmem)
         measured = MeasuredCommits(args.measured_commits) if args.measured_commits else None
         max_cycles = number(setup.get("max_cycles", 2_000_000))
+        write_responses = read_cycles(args.write_responses) if args.write_responses else None
     except (OSError, ValueError, KeyError) as error:
         print(f"run_top: {error}", file=sys.stderr)
         return 2
@@ -313,13 +356,21 @@ def main():
     if args.sysmem_in:
         memory.write_image(args.sysmem_in)
 
-    model = TopModel(words, data, memory, max_cycles, measured, setup.get("core_reset"))
+    try:
+        model = TopModel(words, data, memory, max_cycles, measured, setup.get("core_reset"), setup, write_responses)
+    except dfe.FrontEndError as error:
+        print(f"run_top: {error}", file=sys.stderr)
+        return 2
+    if args.antennas:
+        write_antennas(model, args.antennas)
     status = 0
     try:
         model.run()
-    except (ModelError, iss.ProgramError, DmaModelError, UnsupportedError) as error:
+    except (ModelError, iss.ProgramError, DmaModelError, UnsupportedError, dfe.FrontEndError) as error:
         print(f"run_top: {error}", file=sys.stderr)
         status = 1
+    if args.antennas:
+        write_antennas(model, args.antennas)
 
     controller = model.controller
     if args.out:
@@ -347,6 +398,15 @@ def main():
             f"{retires} ALU retires, end in cycle {controller.end_cycle}"
         )
 
+    # Front-end and job checks
+    if args.compare_antennas:
+        status = max(status, compare_antennas(model, args.compare_antennas))
+    if args.jobs and args.compare_commits:
+        status = max(status, compare_jobs(model, args.compare_commits))
+    if args.filter_check:
+        status = max(status, filter_check(model))
+    status = max(status, check_expectations(model, args.expect))
+
     # Comparisons with the RTL logs, one run at a time
     here = os.path.dirname(os.path.abspath(__file__))
     comparisons = []
@@ -365,6 +425,177 @@ def main():
             result = subprocess.run([sys.executable, os.path.join(here, script), expected_run, measured_run] + options, check=False)
             if result.returncode != 0:
                 status = max(status, 1)
+    return status
+
+
+# ============================================================================
+# Front end and jobs
+# ============================================================================
+
+
+def read_cycles(path):
+    with open(path, encoding="ascii") as handle:
+        return [int(line.split()[0]) for line in handle if line.strip()]
+
+
+def write_antennas(model, folder):
+    """Beat schedules for the testbench and the windows in which each channel is in reset."""
+    os.makedirs(folder, exist_ok=True)
+    for channel, beats in enumerate(model.schedules):
+        dfe.write_schedule(os.path.join(folder, f"ant{channel}.sched"), beats)
+    with open(os.path.join(folder, "reset_windows.txt"), "w", encoding="ascii") as handle:
+        for channel in model.front_end.channels:
+            for first, last in channel.reset_windows:
+                handle.write(f"{channel.number} {first} {last}\n")
+            if channel.reset_since is not None:
+                handle.write(f"{channel.number} {channel.reset_since} -1\n")
+
+
+def compare_antennas(model, path):
+    """Every beat the testbench saw accepted must be one the model accepts, and the reverse."""
+    measured = {0: [], 1: []}
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 3:
+                measured[int(fields[0])].append((int(fields[1]), int(fields[2], 16)))
+    mismatches = 0
+    end = model.controller.end_cycle or 0
+    for channel in model.front_end.channels:
+        expected = [beat for beat in channel.accepted if beat[0] <= end]
+        got = [beat for beat in measured[channel.number] if beat[0] <= end]
+        missing = sorted(set(expected) - set(got))
+        extra = sorted(set(got) - set(expected))
+        for cycle, word in missing[:20]:
+            print(f"antenna {channel.number}: beat {word:08x} in cycle {cycle} should be accepted")
+        for cycle, word in extra[:20]:
+            print(f"antenna {channel.number}: beat {word:08x} in cycle {cycle} accepted, the model refuses it")
+        mismatches += len(missing) + len(extra)
+        print(f"antenna {channel.number}: {len(expected)} beats accepted, {len(channel.refused)} refused, "
+              f"{len(channel.lost_inputs)} inputs and {len(channel.lost_outputs)} outputs lost, {len(channel.stores)} stored")
+    print(f"antennas: {mismatches} mismatches")
+    return 1 if mismatches else 0
+
+
+def measured_jobs(path, entries):
+    """(execute cycle of the entry instruction, execute cycle of the next WFI) of each job in the RTL log."""
+    jobs = []
+    with open(path, encoding="ascii") as log:
+        for line in log:
+            fields = line.split()
+            if len(fields) != 5:
+                continue
+            pc, insn, cycle = int(fields[0], 16), int(fields[1], 16), int(fields[4])
+            if pc in entries and (not jobs or jobs[-1][1] is not None):
+                jobs.append([cycle - 2, None])
+            elif insn == iss.INSN_WFI and jobs and jobs[-1][1] is None:
+                jobs[-1][1] = cycle - 2
+    return jobs
+
+
+def compare_jobs(model, path):
+    starts = model.events.starts
+    log = model.controller.job_log
+    entries = {start.entry for start in starts}
+    measured = measured_jobs(path, entries)
+    mismatches = []
+    delays = {}
+    for number, (start, job) in enumerate(zip(starts, log)):
+        expected_execute = job["execute"]
+        got_execute, got_wfi = measured[number] if number < len(measured) else (None, None)
+        delay = None if got_execute is None else got_execute - start.sample
+        delays[delay] = delays.get(delay, 0) + 1
+        expected_length = None if job.get("wfi") is None else job["wfi"] - expected_execute
+        got_length = None if got_wfi is None or got_execute is None else got_wfi - got_execute
+        if got_execute != expected_execute or got_length != expected_length:
+            mismatches.append(
+                f"job {number} trigger {start.trigger} index {start.index:#x} sample cycle {start.sample}: "
+                f"first instruction in execute {got_execute}, expected {expected_execute}; "
+                f"job length {got_length}, expected {expected_length}")
+    if len(measured) != len(starts):
+        mismatches.append(f"{len(measured)} jobs in the RTL log, {len(starts)} in the model")
+    on_time = [start for start in starts if start.start == start.due]
+    print(f"jobs: {len(starts)} started, {len(on_time)} on time, {sum(start.missed for start in starts)} missed, "
+          f"{len(model.events.stale_arms)} stale arms")
+    print("jobs: first instruction in execute after the trigger sample (RTL): "
+          + ", ".join(f"{delay} cycles {count} times" for delay, count in sorted(delays.items(), key=lambda item: (item[0] is None, item[0] or 0))))
+    on_time_delays = [measured[number][0] - start.sample for number, start in enumerate(starts)
+                      if start.start == start.due and number < len(measured) and measured[number][0] is not None]
+    if on_time_delays:
+        print(f"jobs: on-time starts {min(on_time_delays)} to {max(on_time_delays)} cycles after the sample, "
+              f"jitter {max(on_time_delays) - min(on_time_delays)}")
+    for line in mismatches:
+        print(f"job mismatch: {line}")
+    print(f"jobs: {len(mismatches)} mismatches")
+    return 1 if mismatches else 0
+
+
+def filter_check(model):
+    """Model outputs against a floating-point filter, 0.5 LSB for outputs that do not saturate."""
+    try:
+        from scipy.signal import lfilter
+
+        def reference(impulse, samples):
+            return lfilter([weight / 32768.0 for weight in impulse], [1.0], samples)
+
+        name = "scipy.signal.lfilter"
+    except ImportError:
+        import numpy
+
+        def reference(impulse, samples):
+            return numpy.convolve(samples, [weight / 32768.0 for weight in impulse])[: len(samples)]
+
+        name = "a float64 NumPy convolution (SciPy is not installed)"
+    failures = 0
+    for channel in model.front_end.channels:
+        for record in channel.records:
+            if not record["outputs"]:
+                continue
+            history = record["history"]
+            worst = 0.0
+            checked = saturated = 0
+            for part in (0, 1):
+                floats = reference(record["impulse"], [float(sample[part]) for sample in history])
+                for k, _, word in record["outputs"]:
+                    value = dfe.split(word)[part]
+                    exact = floats[k * record["decimation"]]
+                    if abs(exact) >= 32767.5:
+                        saturated += 1
+                        continue
+                    checked += 1
+                    worst = max(worst, abs(value - exact))
+            bad = worst > 0.5 + 1e-9
+            failures += bad
+            print(f"filter channel {channel.number} from cycle {record['start']}: {record['taps']} taps, decimation "
+                  f"{record['decimation']}, {len(record['outputs'])} outputs, {checked} parts within "
+                  f"{worst:.4f} LSB of {name}, {saturated} saturated{' FAIL' if bad else ''}")
+    return 1 if failures else 0
+
+
+def check_expectations(model, expectations):
+    """Cases that the run must contain, counted in the model."""
+    starts = model.events.starts
+    log = model.controller.job_log
+    counts = {
+        "jobs": len(starts),
+        "late": sum(start.start != start.due for start in starts),
+        "missed": sum(start.missed for start in starts),
+        "stale": len(model.events.stale_arms),
+        "wfi_at_fire": sum(1 for start, job in zip(starts[1:], log) if job.get("wfi") == start.fire),
+        "shared_sample": sum(1 for first, second in zip(starts, starts[1:]) if (first.sample, first.index) == (second.sample, second.index)),
+        "input_lost": sum(len(channel.lost_inputs) for channel in model.front_end.channels),
+        "output_lost": sum(len(channel.lost_outputs) for channel in model.front_end.channels),
+        "wrap": sum(1 for start in starts if start.index < 0x1000) if any(start.index > (1 << 48) - 0x1000 for start in starts) else 0,
+        "interrupts": sum(1 for event in model.controller.events if event.kind == "interrupt"),
+    }
+    status = 0
+    for expectation in expectations:
+        name, _, least = expectation.partition("=")
+        value = counts.get(name)
+        if value is None or value < int(least or 1):
+            print(f"run_top: expected at least {least or 1} of {name}, the run has {value}")
+            status = 1
+    print("cases: " + ", ".join(f"{name} {value}" for name, value in counts.items()))
     return status
 
 

@@ -3,7 +3,8 @@
 // ============================================================================
 
 module mbp_axis_source #(
-    parameter int unsigned PERIOD_CYCLES = 6
+    parameter int unsigned PERIOD_CYCLES = 6,
+    parameter int unsigned CHANNEL       = 0
 ) (
     input  logic        clk_i,
     input  logic [63:0] cycle_i,
@@ -49,6 +50,16 @@ module mbp_axis_source #(
   longint unsigned missed_index[$];
   longint unsigned missed_cycle[$];
 
+  // Schedule mode offers each beat for one cycle, in the controller cycle
+  // that the schedule file names, whether or not it is taken. The model
+  // reads the same file, so it knows every beat offered.
+  bit schedule_mode = 1'b0;
+  longint schedule_cycle[$];
+  logic [31:0] schedule_word[$];
+  int log_file = 0;
+  longint reset_first[$];
+  longint reset_last[$];
+
   initial begin
     tdata_o  = '0;
     tvalid_o = 1'b0;
@@ -66,6 +77,55 @@ module mbp_axis_source #(
   // Stream engine
   // ==========================================================================
   always @(posedge clk_i) begin
+    if (schedule_mode) begin
+      if (mbp_tb_pkg::core_running) scheduled_edge(mbp_tb_pkg::core_count);
+    end else begin
+      stream_edge();
+    end
+  end
+
+  // ==========================================================================
+  // Schedule engine
+  // ==========================================================================
+  function automatic bit in_reset(input longint cycle);
+    foreach (reset_first[window]) begin
+      if (cycle >= reset_first[window] && (reset_last[window] < 0 || cycle <= reset_last[window])) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic scheduled_edge(input longint cycle);
+    if (tvalid_o === 1'b1 && tready_i === 1'b1) begin
+      accepted_count++;
+      accepted_cycle.push_back(cycle);
+      if (log_file != 0) $fwrite(log_file, "%0d %0d %08x\n", CHANNEL, cycle, tdata_o);
+      if (in_reset(cycle)) begin
+        note_error($sformatf("%m: beat accepted in cycle %0d while the channel is in reset", cycle));
+      end
+    end else if (tvalid_o === 1'b1) begin
+      missed_count++;
+    end
+    while (schedule_cycle.size() > 0 && schedule_cycle[0] <= cycle) begin
+      note_error($sformatf("%m: scheduled beat of cycle %0d passed", schedule_cycle[0]));
+      void'(schedule_cycle.pop_front());
+      void'(schedule_word.pop_front());
+    end
+    if (schedule_cycle.size() > 0 && schedule_cycle[0] == cycle + 1) begin
+      void'(schedule_cycle.pop_front());
+      tdata_o  <= schedule_word.pop_front();
+      tvalid_o <= 1'b1;
+      offered_count++;
+    end else begin
+      tvalid_o <= 1'b0;
+    end
+  endtask
+
+  // ==========================================================================
+  // Stream engine
+  // ==========================================================================
+  task automatic stream_edge();
     longint unsigned nominal;
 
     if (active) begin
@@ -98,7 +158,7 @@ module mbp_axis_source #(
       tdata_o <= samples.pop_front();
     end
     tvalid_o <= active;
-  end
+  endtask
 
   // ==========================================================================
   // Test interface
@@ -125,6 +185,46 @@ module mbp_axis_source #(
     start_cycle = first_cycle == 0 ? cycle_i + 2 : first_cycle;
     next_index  = 0;
     running     = 1'b1;
+  endtask
+
+  // Lines of "CYCLE WORD", controller cycles in decimal and words in hex
+  task automatic load_schedule(input string path, input int log_handle);
+    int file;
+    longint cycle;
+    logic [31:0] word;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      note_error($sformatf("%m: cannot open %s", path));
+      return;
+    end
+    while ($fscanf(file, "%d %h", cycle, word) == 2) begin
+      schedule_cycle.push_back(cycle);
+      schedule_word.push_back(word);
+    end
+    $fclose(file);
+    log_file = log_handle;
+    schedule_mode = 1'b1;
+    $display("%m: %0d scheduled beats from %s", schedule_cycle.size(), path);
+  endtask
+
+  // Lines of "CHANNEL FIRST LAST"; a LAST of -1 leaves the window open
+  task automatic load_reset_windows(input string path);
+    int file;
+    int channel;
+    longint first;
+    longint last;
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      note_error($sformatf("%m: cannot open %s", path));
+      return;
+    end
+    while ($fscanf(file, "%d %d %d", channel, first, last) == 3) begin
+      if (channel == CHANNEL) begin
+        reset_first.push_back(first);
+        reset_last.push_back(last);
+      end
+    end
+    $fclose(file);
   endtask
 
   task automatic stop();

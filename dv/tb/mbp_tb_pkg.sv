@@ -47,6 +47,16 @@ package mbp_tb_pkg;
   } write_order_e;
 
   // ==========================================================================
+  // Controller cycle count
+  // ==========================================================================
+
+  // Cycle 0 is the first cycle after the core reset ends, as in the commit
+  // log. At a clock edge core_count holds the number of the cycle that ends
+  // there, and core_running whether the core was out of reset in it.
+  longint core_count = 0;
+  bit core_running = 1'b0;
+
+  // ==========================================================================
   // Error log
   // ==========================================================================
   int unsigned error_count = 0;

@@ -240,7 +240,9 @@ module tb #(
       .tready_i(s_axis_ant0_tready)
   );
 
-  mbp_axis_source ant1 (
+  mbp_axis_source #(
+      .CHANNEL(1)
+  ) ant1 (
       .clk_i   (clk),
       .cycle_i (cycle),
       .tdata_o (s_axis_ant1_tdata),
@@ -395,6 +397,29 @@ module tb #(
   );
 
   // ==========================================================================
+  // Write response log
+  // ==========================================================================
+
+  // Controller cycle of every write response, from which the model places
+  // DMA_DONE of a SAVE descriptor, because the DMA's timing is outside it
+  int response_log = 0;
+  int antenna_log = 0;
+
+  initial begin
+    string path;
+    if ($value$plusargs("write_responses=%s", path)) begin
+      response_log = $fopen(path, "w");
+      if (response_log == 0) note_error($sformatf("cannot open %s", path));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (response_log != 0 && mbp_tb_pkg::core_running && m_axi_bvalid === 1'b1 && m_axi_bready === 1'b1) begin
+      $fwrite(response_log, "%0d\n", mbp_tb_pkg::core_count);
+    end
+  end
+
+  // ==========================================================================
   // Test state
   // ==========================================================================
   string                  test_name = "";
@@ -484,8 +509,19 @@ module tb #(
     host.write(HOST_GLB_CTRL, 32'(1) << CTRL_CORE_RST);
   endtask
 
+  // A schedule names the controller cycle of every beat; the model reads it too
   task automatic start_antennas();
     string path;
+    if ($value$plusargs("ant_log=%s", path)) begin
+      antenna_log = $fopen(path, "w");
+      if (antenna_log == 0) note_error($sformatf("cannot open %s", path));
+    end
+    if ($value$plusargs("ant0_schedule=%s", path)) ant0.load_schedule(path, antenna_log);
+    if ($value$plusargs("ant1_schedule=%s", path)) ant1.load_schedule(path, antenna_log);
+    if ($value$plusargs("reset_windows=%s", path)) begin
+      ant0.load_reset_windows(path);
+      ant1.load_reset_windows(path);
+    end
     if ($value$plusargs("ant0=%s", path)) begin
       ant0.load(path);
       ant0.start();
@@ -545,6 +581,8 @@ module tb #(
     $display("interrupt: %0d rising and %0d falling edges", irq_monitor.rise_cycles.size(),
              irq_monitor.fall_cycles.size());
 
+    if (antenna_log != 0) $fclose(antenna_log);
+    if (response_log != 0) $fclose(response_log);
     if (pending_expected_errors() != 0) begin
       note_error($sformatf("%0d armed errors never fired", pending_expected_errors()));
     end

@@ -60,6 +60,8 @@ class Controller:
         self.hart = iss.Hart(itcm_words, dtcm_bytes, device, self.scenario.build)
         self.clusters = clusters or self.scenario.clusters()
         self.jobs = list(self.scenario.jobs)
+        self.job_source = None
+        self.job_log = []
         self.in_job = False
         self.front = FIRST_EXECUTE
         self.ready = [0] * 32
@@ -195,6 +197,9 @@ class Controller:
     def wait(self, wfi_cycle):
         """Wait after a WFI for a job start or an interrupt."""
         self.in_job = False
+        if self.job_source is not None:
+            self.wait_for_source(wfi_cycle)
+            return
         job = self.jobs[0] if self.jobs else None
         start = max(job.due, wfi_cycle + WFI_TO_JOB_FETCH) if job else None
         limit = self.scenario.max_cycles
@@ -214,6 +219,34 @@ class Controller:
         self.front = start + JOB_FETCH_TO_EXECUTE
         late = start - job.due
         self.events.append(Event(start, "job", job.entry, f"trigger {job.trigger} late {late}"))
+
+    def wait_for_source(self, wfi_cycle):
+        """Wait cycle by cycle on a trigger model; a job start wins over an interrupt."""
+        source = self.job_source
+        source.job_ended(wfi_cycle)
+        if self.job_log:
+            self.job_log[-1]["wfi"] = wfi_cycle
+        limit = self.scenario.max_cycles
+        cycle = wfi_cycle + 1
+        while True:
+            if cycle > limit:
+                raise ModelError(f"WFI at cycle {wfi_cycle} waits past the cycle limit")
+            job = source.start_at(cycle)
+            if job is not None:
+                break
+            cause = self.interrupt_at(cycle)
+            if cause is not None:
+                self.trap(cycle, cause, 0, self.hart.pc, INTERRUPT_DELAY, "interrupt")
+                return
+            cycle += 1
+
+        self.in_job = True
+        self.hart.pc = job.entry & ~3 & MASK32
+        self.front = cycle + JOB_FETCH_TO_EXECUTE
+        late = cycle - job.due
+        self.events.append(Event(cycle, "job", job.entry, f"trigger {job.trigger} late {late}"))
+        self.job_log.append({"trigger": job.trigger, "due": job.due, "start": cycle, "late": late,
+                             "execute": self.front, "waited_from": wfi_cycle + 1})
 
     def next_input_change(self, cycle, start):
         """Next cycle at which an interrupt could become due."""

@@ -141,6 +141,8 @@ class Dma(RegisterDevice):
         self.stopping = False
         self.busy_values = {}
         self.idle_values = {}
+        self.write_responses = None
+        self.responses_used = 0
         ownership.on_take = self.bank_taken
 
     def offset(self, address):
@@ -159,6 +161,7 @@ class Dma(RegisterDevice):
         last_address = address
         visited = set()
         data_error = False
+        done = None
 
         previous_cur_desc, previous_err_desc = self.cur_desc, self.err_desc
         self.walk = []
@@ -185,8 +188,9 @@ class Dma(RegisterDevice):
                 break
             completed += 1
             rows_moved += descriptor.rows
+            done = self.measured_completion(descriptor)
             if descriptor.interrupt:
-                self.raise_event(IRQ_DMA_DONE, cycle)
+                self.raise_event(IRQ_DMA_DONE, cycle if done is None else done + 1)
             if descriptor.last:
                 break
             address = descriptor.next
@@ -211,6 +215,8 @@ class Dma(RegisterDevice):
             self.raise_event(IRQ_DMA_ERROR, cycle)
         self.lists.append({"cycle": cycle, "head": self.head, "cause": cause, "descriptors": completed})
         self.nominal_end = cycle + NOMINAL_START + NOMINAL_PER_DESCRIPTOR * (completed + 1) + NOMINAL_PER_ROW * rows_moved
+        if done is not None and cause == CAUSE_NONE:
+            self.nominal_end = done + 2
 
         followers = self.followers(last_address) if data_error else []
         self.idle_values = {DMA_CUR_DESC: [self.cur_desc] + followers} if followers else {}
@@ -220,6 +226,28 @@ class Dma(RegisterDevice):
             DMA_ERR_DESC: [previous_err_desc, self.err_desc],
             DMA_DONE_COUNT: list(range(completed + 1)),
         }
+
+    def measured_completion(self, descriptor):
+        """Cycle of the last write response of a SAVE descriptor, from the measured responses.
+
+        The DMA's progress is outside the model, so a test that needs the
+        DMA_DONE cycle gives the testbench's write response cycles, in order.
+        """
+        if self.write_responses is None or descriptor.direction != SAVE:
+            return None
+        bursts = 0
+        address = descriptor.system
+        rows = descriptor.rows
+        while rows:
+            room = (4096 - address % 4096) // ROW_BYTES
+            beats = min(rows, 16, room)
+            bursts += 1
+            rows -= beats
+            address += beats * ROW_BYTES
+        self.responses_used += bursts
+        if self.responses_used > len(self.write_responses):
+            return None
+        return self.write_responses[self.responses_used - 1]
 
     def followers(self, address):
         """Good descriptors after address that the prefetch may have started."""
