@@ -2002,8 +2002,10 @@ A channel in reset (``DFE_CTRL.RESET`` = 1, its reset value) holds
 ``tready`` low, empties both FIFOs, clears the filter's delay line and keeps
 its sample counter at ``DFE_COUNT``, which can be written only then. A
 ``DFE_COUNT`` write in the last cycle of the reset applies to the first
-output. When RESET is written 0, the first beat offered in the next cycle is
-accepted if the channel is enabled. A channel that is out of reset but disabled holds
+output. A reset written in cycle m holds the channel from m+1, but an
+output whose step was presented in m still enters its bank in m+1 and is
+reported to the trigger unit. When RESET is written 0, the first beat
+offered in the next cycle is accepted if the channel is enabled. A channel that is out of reset but disabled holds
 ``tready`` low and finishes the samples it has taken. The taps, coefficients,
 decimation and buffer registers should be written while the channel is in
 reset. ``DFE_COUNT`` reads the index of the next output that the filter
