@@ -334,6 +334,7 @@ def main():
     parser.add_argument("--compare-antennas", help="testbench log of accepted antenna beats to compare")
     parser.add_argument("--jobs", action="store_true", help="compare every job start and end with the RTL commit log")
     parser.add_argument("--filter-check", action="store_true", help="compare the filter outputs with a floating-point filter")
+    parser.add_argument("--fe-stores", help="write the front-end buffer writes, one file per channel with this prefix")
     parser.add_argument("--expect", action="append", default=[], help="NAME=COUNT: a case the run must contain")
     args = parser.parse_args()
     if args.compare_commits and not args.out or args.compare_retire_alu and not args.retire_alu:
@@ -399,6 +400,11 @@ def main():
         )
 
     # Front-end and job checks
+    if args.fe_stores:
+        for channel in model.front_end.channels:
+            with open(f"{args.fe_stores}.{channel.number}", "w", encoding="ascii") as handle:
+                for cycle, index, bank, offset, word in channel.stores:
+                    handle.write(f"{cycle} {index:x} {bank} {offset} {word:08x}\n")
     if args.compare_antennas:
         status = max(status, compare_antennas(model, args.compare_antennas))
     if args.jobs and args.compare_commits:

@@ -29,3 +29,4 @@ dv/bind/mbp_evt_chk.sv
 dv/bind/mbp_evt_bind.sv
 -f dv/tb/mbp_tb.f
 dv/bind/mbp_core_clock.sv
+dv/bind/mbp_dfe_trace.sv

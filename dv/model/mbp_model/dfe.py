@@ -182,6 +182,7 @@ class Channel:
         self.number = number
         self.front_end = front_end
         self.dropped_now = False
+        self.losses = []
         self.registers = {DFE_CTRL: CTRL_RESET, DFE_TAPS: 1, DFE_BUF: 0, DFE_BUF_BASE: 0}
         self.coefficients = [0] * COEFFICIENTS
         self.count = 0
@@ -204,6 +205,7 @@ class Channel:
         self.records = []
 
     def clear_state(self):
+        self.final_store = None
         self.inputs = []
         self.history = []
         self.busy_until = 0
@@ -265,13 +267,40 @@ class Channel:
         return (self.start_count + self.settled) & INDEX_MASK
 
     def record_overrun(self, index, cycle):
-        if not self.overrun:
-            self.lost = index & INDEX_MASK
-        self.overrun = True
+        self.losses.append(index & INDEX_MASK)
         self.front_end.raise_event(IRQ_FE_OVR[self.number], cycle)
+
+    def close_cycle(self):
+        """An output and an input lost in one cycle record the output, the lower index."""
+        if self.losses and not self.overrun:
+            self.lost = min(self.losses)
+        if self.losses:
+            self.overrun = True
+        self.losses = []
+
+    def last_step(self, cycle):
+        """The output that enters its bank in cycle, the first of a reset.
+
+        Its step was presented before the reset took effect, so it is stored.
+        """
+        head = None
+        if self.waiting:
+            head = self.waiting[0][:2]
+        elif self.pipeline and self.pipeline[0][0] == cycle and len(self.waiting) < OUTPUT_DEPTH:
+            head = self.pipeline[0][1:]
+        if head is None:
+            return None
+        bank, offset = self.address(head[0])
+        if self.front_end.ownership.owner(bank, cycle) != xbar.FE:
+            return None
+        return (cycle, head[0], bank, offset, head[1])
 
     def step(self, cycle):
         ownership = self.front_end.ownership
+        if self.final_store is not None:
+            store, self.final_store = self.final_store, None
+            if store[0] == cycle:
+                return store
 
         # Input beat
         word = self.beats.get(cycle)
@@ -279,10 +308,7 @@ class Channel:
             if not self.running:
                 self.refused.append((cycle, word))
             else:
-                present = [entry for entry in self.inputs if entry[0] < cycle]
-                if len(present) >= INPUT_DEPTH:
-                    if self.busy_until <= cycle:
-                        raise FrontEndError(f"channel {self.number}: beat in cycle {cycle} meets a full input FIFO that pops in that cycle")
+                if len(self.inputs) >= INPUT_DEPTH:
                     position = len(self.history) + len(self.inputs)
                     index = self.start_count + -(-position // self.decimation)
                     self.lost_inputs.append((cycle, word, index & INDEX_MASK))
@@ -314,9 +340,6 @@ class Channel:
             _, index, output = self.pipeline.pop(0)
             present = len(self.waiting)
             if present >= OUTPUT_DEPTH:
-                bank, _ = self.address(self.waiting[0][0])
-                if ownership.owner(bank, cycle) == xbar.FE:
-                    raise FrontEndError(f"channel {self.number}: output ready in cycle {cycle} meets a full FIFO that stores in that cycle")
                 self.lost_outputs.append((cycle, index))
                 self.record_overrun(index, cycle)
                 self.dropped_now = True
@@ -394,7 +417,9 @@ class FrontEnd(RegisterDevice):
                     self.banks.count(bank, 1, now, True)
                     channel.stores.append(store)
                     self.report(channel.number, index, now)
-                channel.settle(int(channel.dropped_now), int(store is not None))
+                if not channel.in_reset:
+                    channel.settle(int(channel.dropped_now), int(store is not None))
+                channel.close_cycle()
                 self.next_history[channel.number].set(now + 1, channel.next_index())
 
     # ------------------------------------------------------------------------
@@ -464,7 +489,9 @@ class FrontEnd(RegisterDevice):
                 channel.count = (channel.start_count + channel.completed) & INDEX_MASK
                 channel.runs.append((channel.reset_since, cycle, channel.start_count))
                 channel.reset_since = cycle + 1
+                last = channel.last_step(cycle + 1)
                 channel.clear_state()
+                channel.final_store = last
             elif old_reset and not channel.in_reset:
                 channel.check_configuration()
                 channel.reset_windows.append((channel.reset_since, cycle))
