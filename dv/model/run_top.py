@@ -334,6 +334,7 @@ def main():
     parser.add_argument("--compare-antennas", help="testbench log of accepted antenna beats to compare")
     parser.add_argument("--jobs", action="store_true", help="compare every job start and end with the RTL commit log")
     parser.add_argument("--filter-check", action="store_true", help="compare the filter outputs with a floating-point filter")
+    parser.add_argument("--compare-stores", help="prefix of the testbench's buffer write logs, one per channel")
     parser.add_argument("--fe-stores", help="write the front-end buffer writes, one file per channel with this prefix")
     parser.add_argument("--expect", action="append", default=[], help="NAME=COUNT: a case the run must contain")
     args = parser.parse_args()
@@ -407,6 +408,8 @@ def main():
                     handle.write(f"{cycle} {index:x} {bank} {offset} {word:08x}\n")
     if args.compare_antennas:
         status = max(status, compare_antennas(model, args.compare_antennas))
+    if args.compare_stores:
+        status = max(status, compare_stores(model, args.compare_stores))
     if args.jobs and args.compare_commits:
         status = max(status, compare_jobs(model, args.compare_commits))
     if args.filter_check:
@@ -480,6 +483,35 @@ def compare_antennas(model, path):
         print(f"antenna {channel.number}: {len(expected)} beats accepted, {len(channel.refused)} refused, "
               f"{len(channel.lost_inputs)} inputs and {len(channel.lost_outputs)} outputs lost, {len(channel.stores)} stored")
     print(f"antennas: {mismatches} mismatches")
+    return 1 if mismatches else 0
+
+
+def compare_stores(model, prefix):
+    """Buffer writes of each channel: cycle, index, bank, offset and sample, in order."""
+    import glob
+
+    mismatches = 0
+    end = model.controller.end_cycle or 0
+    for channel in model.front_end.channels:
+        paths = sorted(glob.glob(f"{prefix}.*chan{channel.number}*"))
+        if len(paths) != 1:
+            print(f"stores: channel {channel.number} has {len(paths)} logs with prefix {prefix}")
+            mismatches += 1
+            continue
+        with open(paths[0], encoding="ascii") as handle:
+            got = [tuple(line.split()) for line in handle if line.strip()]
+        got = [(int(c), int(i, 16), int(b), int(o), int(w, 16)) for c, i, b, o, w in got if int(c) <= end]
+        expected = [store for store in channel.stores if store[0] <= end]
+        bad = 0
+        for position in range(max(len(got), len(expected))):
+            left = expected[position] if position < len(expected) else None
+            right = got[position] if position < len(got) else None
+            if left != right:
+                bad += 1
+                if bad <= 20:
+                    print(f"store {position} of channel {channel.number}: expected {left}, got {right}")
+        print(f"stores: channel {channel.number}, {len(expected)} expected, {len(got)} logged, {bad} mismatches")
+        mismatches += bad
     return 1 if mismatches else 0
 
 
