@@ -251,6 +251,8 @@ class TopModel:
                 except CoreResetSignal as signal:
                     self.reset_core(signal.cycle)
         finally:
+            if self.controller.end_cycle is not None:
+                self.front_end.advance(self.controller.end_cycle)
             self.alu.resolve(FINAL)
             self.alu.finish(FINAL, final=True)
             self.runs.append((self.controller.commits, self.alu.retires))
@@ -532,17 +534,30 @@ def measured_jobs(path, entries):
 
 
 def compare_jobs(model, path):
+    """Start and length of every job against the RTL log; a job is matched to
+    the first entry commit from its expected cycle on, before the next job's."""
     starts = model.events.starts
     log = model.controller.job_log
     entries = {start.entry for start in starts}
     measured = measured_jobs(path, entries)
     mismatches = []
     delays = {}
+    on_time_delays = []
+    position = 0
     for number, (start, job) in enumerate(zip(starts, log)):
         expected_execute = job["execute"]
-        got_execute, got_wfi = measured[number] if number < len(measured) else (None, None)
+        limit = log[number + 1]["execute"] if number + 1 < len(log) else 1 << 62
+        while position < len(measured) and measured[position][0] < expected_execute:
+            mismatches.append(f"RTL job at cycle {measured[position][0]} before job {number} (expected {expected_execute})")
+            position += 1
+        got_execute = got_wfi = None
+        if position < len(measured) and measured[position][0] < limit:
+            got_execute, got_wfi = measured[position]
+            position += 1
         delay = None if got_execute is None else got_execute - start.sample
         delays[delay] = delays.get(delay, 0) + 1
+        if start.start == start.due and delay is not None:
+            on_time_delays.append(delay)
         expected_length = None if job.get("wfi") is None else job["wfi"] - expected_execute
         got_length = None if got_wfi is None or got_execute is None else got_wfi - got_execute
         if got_execute != expected_execute or got_length != expected_length:
@@ -550,17 +565,13 @@ def compare_jobs(model, path):
                 f"job {number} trigger {start.trigger} index {start.index:#x} sample cycle {start.sample}: "
                 f"first instruction in execute {got_execute}, expected {expected_execute}; "
                 f"job length {got_length}, expected {expected_length}")
-    if len(measured) != len(starts):
-        mismatches.append(f"{len(measured)} jobs in the RTL log, {len(starts)} in the model")
     on_time = [start for start in starts if start.start == start.due]
-    print(f"jobs: {len(starts)} started, {len(on_time)} on time, {sum(start.missed for start in starts)} missed, "
-          f"{len(model.events.stale_arms)} stale arms")
+    print(f"jobs: {len(starts)} started in the model, {len(on_time)} on time, {len(measured)} in the RTL log, "
+          f"{sum(start.missed for start in starts)} missed, {len(model.events.stale_arms)} stale arms")
     print("jobs: first instruction in execute after the trigger sample (RTL): "
           + ", ".join(f"{delay} cycles {count} times" for delay, count in sorted(delays.items(), key=lambda item: (item[0] is None, item[0] or 0))))
-    on_time_delays = [measured[number][0] - start.sample for number, start in enumerate(starts)
-                      if start.start == start.due and number < len(measured) and measured[number][0] is not None]
     if on_time_delays:
-        print(f"jobs: on-time starts {min(on_time_delays)} to {max(on_time_delays)} cycles after the sample, "
+        print(f"jobs: jobs due on time start {min(on_time_delays)} to {max(on_time_delays)} cycles after the sample, "
               f"jitter {max(on_time_delays) - min(on_time_delays)}")
     for line in mismatches:
         print(f"job mismatch: {line}")

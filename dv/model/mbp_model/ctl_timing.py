@@ -224,7 +224,7 @@ class Controller:
         """Wait cycle by cycle on a trigger model; a job start wins over an interrupt."""
         source = self.job_source
         source.job_ended(wfi_cycle)
-        if self.job_log:
+        if self.job_log and "wfi" not in self.job_log[-1]:
             self.job_log[-1]["wfi"] = wfi_cycle
         limit = self.scenario.max_cycles
         cycle = wfi_cycle + 1

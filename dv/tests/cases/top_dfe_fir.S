@@ -186,23 +186,6 @@ run_segments:
         blt     a3, s5, .Lsegment
         ret
 
-# a0 first coefficient register, a1 seed, a2 right shift of each draw
-load_coefficients:
-        li      t2, 32
-.Lcoefficient:
-        slli    t0, a1, 13
-        xor     a1, a1, t0
-        srli    t0, a1, 17
-        xor     a1, a1, t0
-        slli    t0, a1, 5
-        xor     a1, a1, t0
-        sra     t0, a1, a2
-        sw      t0, 0(a0)
-        addi    a0, a0, 4
-        addi    t2, t2, -1
-        bnez    t2, .Lcoefficient
-        ret
-
 # ============================================================================
 # Overrun interrupt
 # ============================================================================
@@ -237,3 +220,5 @@ overrun_handler:
         lw      t2, 8(sp)
         addi    sp, sp, 16
         mret
+
+        DFE_LIBRARY
