@@ -636,6 +636,11 @@ def check_expectations(model, expectations):
         "output_lost": sum(len(channel.lost_outputs) for channel in model.front_end.channels),
         "wrap": sum(1 for start in starts if start.index < 0x1000) if any(start.index > (1 << 48) - 0x1000 for start in starts) else 0,
         "interrupts": sum(1 for event in model.controller.events if event.kind == "interrupt"),
+        "circular_wrap": sum(1 for operation in model.alu.operations if not operation.is_config and "A" in operation.streams
+                             and operation.streams["A"].mode == xbar.CIRC
+                             and operation.streams["A"].start - operation.streams["A"].base + operation.length > operation.streams["A"].length),
+        "reset_edge_beat": sum(1 for channel in model.front_end.channels for first, last in channel.reset_windows
+                               if first > 0 and any(cycle == last + 1 for cycle, _ in channel.accepted)),
     }
     status = 0
     for expectation in expectations:
