@@ -240,8 +240,10 @@ class AluCluster(ClusterPort):
             start = earliest
             if operations:
                 start = max(start, operations[-1].last_read() + 1)
+            # Finished operations made all their accesses before this push
+            recent = [item for item in self.operations[self.finished_upto:] if item.dropped_at is None and not item.is_config]
             if not operation.config_error:
-                start = self.start_rule(operation, operations, start)
+                start = self.start_rule(operation, recent, start)
             plan(operation, start)
         self.operations.append(operation)
         entry.start = operation.start
