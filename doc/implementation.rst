@@ -79,10 +79,10 @@ Synthesis Results
 =================
 
 The results below were measured by ``make synth`` on the default build as
-listed in ``rtl/mbp.f``. The MAC cluster, the front end and the code
-generator are not yet in that list, so the figures cover the controller,
-the ALU cluster, the memory, the crossbar, the DMA, the host slave, the
-trigger unit and the top level. Area counts cells and macros.
+listed in ``rtl/mbp.f``. The MAC cluster and the code generator are not
+yet in that list, so the figures cover the controller, the ALU cluster, the
+memory, the crossbar, the DMA, the host slave, the front end, the trigger
+unit and the top level. Area counts cells and macros.
 
 .. list-table::
    :header-rows: 1
@@ -92,31 +92,31 @@ trigger unit and the top level. Area counts cells and macros.
      - Value
      - Target
    * - Cells, macros included
-     - 149,533
+     - 233,280
      -
    * - Registers (flop bits)
-     - 22,605
+     - 37,094
      -
    * - Macros
      - 152
      -
    * - Area
-     - 93,651 um²
+     - 105,375 um²
      -
    * - Of which macros
      - 73,613 um²
      -
    * - Worst slack, netlist timing
-     - -141.1 ps
+     - +23.7 ps
      - 0 ps
    * - Total negative slack, netlist timing
-     - -256 ps
+     - 0 ps
      - 0 ps
    * - Failing endpoints, netlist timing
-     - 11
+     - 0
      - 0
    * - Worst slack, synthesis estimate of the layout
-     - +5 ps
+     - +18 ps
      - 0 ps
 
 Two slack figures are given. The netlist timing uses ideal clocks and wires
@@ -141,116 +141,94 @@ be counted. The table below gives their figures from the same run.
      - Area (um²)
      - Worst slack (ps)
    * - mbp_ctl
-     - 16,325
+     - 16,772
      - 2,448
      - 24
-     - 31,738.0
-     - -141.1
+     - 31,773.1
+     - 23.7
    * - mbp_vseq
-     - 6,468
+     - 6,464
      - 1,265
      - 0
-     - 854.2
-     - 63.6
+     - 856.6
+     - 317.2
    * - mbp_vlsu
-     - 4,633
+     - 4,638
      - 1,515
      - 0
-     - 705.1
-     - 598.1
+     - 706.2
+     - 623.1
    * - mbp_calu
-     - 62,808
+     - 63,112
      - 6,632
      - 0
-     - 7,939.3
-     - 347.8
+     - 7,983.7
+     - 330.1
    * - mbp_mem
-     - 21,955
+     - 21,736
      - 1,112
      - 128
-     - 46,886.1
-     - 150.1
+     - 46,871.1
+     - 180.2
    * - mbp_xbar
-     - 9,134
-     - 1,514
+     - 9,901
+     - 1,638
      - 0
-     - 1,270.2
-     - 426.2
+     - 1,384.3
+     - 408.9
    * - mbp_dma
-     - 21,289
+     - 21,402
      - 5,941
      - 0
-     - 3,133.9
-     - 561.0
+     - 3,141.4
+     - 395.2
    * - mbp_dma_host
-     - 585
+     - 589
      - 169
      - 0
-     - 85.5
-     - 1,126.2
+     - 85.8
+     - 1,294.8
    * - mbp_dma_mbx
-     - 1,063
+     - 1,057
      - 290
      - 0
-     - 152.7
-     - 1,235.6
+     - 151.8
+     - 1,420.9
+   * - mbp_dfe
+     - 67,022
+     - 13,368
+     - 0
+     - 9,830.6
+     - 176.3
    * - mbp_evt
-     - 4,931
-     - 1,707
+     - 20,208
+     - 2,703
      - 0
-     - 849.7
-     - 607.2
+     - 2,549.9
+     - 483.5
    * - mbp_regdec
-     - 231
-     - 6
+     - 240
+     - 7
      - 0
-     - 25.0
-     - 1,650.5
+     - 27.7
+     - 1,858.5
    * - mbp_glb
-     - 42
+     - 40
      - 6
      - 0
-     - 4.7
-     - 1,497.1
+     - 4.5
+     - 1,755.1
 
 A unit's slack is that of the worst path ending in it.
 
 Failing Paths
 =============
 
-The failing paths of the netlist timing are listed below, one for each
-group of registers. Levels count the cells on the path, buffers included.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 8 7 10 30 45
-
-   * - Slack (ps)
-     - Levels
-     - Unit
-     - Start and end
-     - Cause in the RTL
-   * - -141.1
-     - 42
-     - mbp_ctl
-     - ``u_regdec/read_page_q`` to ``u_ctl/mem_result_q``
-     - A register-bus load's data passes the load path and is forwarded
-       from write-back into the ALU in the same cycle
-   * - -19.1
-     - 32
-     - mbp_ctl
-     - ``u_ctl/mem_valid_q`` to ``u_mul.sum_q``
-     - A trap in the memory stage gates the multiplier's operand capture
-   * - -4.5
-     - 45
-     - mbp_ctl
-     - ``u_ctl/mem_valid_q`` to the ITCM tile select
-     - The trap redirect drives the instruction memory address
-   * - -4.2
-     - 44
-     - mbp_ctl
-     - ``u_ctl/mem_valid_q`` to the ITCM macro enable
-     - The trap redirect drives the instruction memory enable
+No path fails in the netlist timing of this run. The run before it, whose
+RTL differed only in how the filter's delay-line shift was written, missed
+by 34.4 ps in ``mbp_mem`` (an address generator's stride register to a
+macro enable) and by 11.6 ps in ``mbp_ctl``. Neither unit had changed, so
+the spread between runs described above covers both.
 
 Layout Results
 ==============
@@ -304,8 +282,10 @@ Misses
 
 The following items are not met or were not run.
 
-- Setup at 2.713 ns fails in the netlist timing of ``mbp_ctl``, and after
-  layout in ``mbp_ctl`` (sections Failing Paths and Layout Results).
+- Setup at 2.713 ns fails after layout in ``mbp_ctl`` (section Layout
+  Results). The netlist timing of the last run meets in every unit, and
+  that of ``mbp_ctl`` and ``mbp_mem`` has missed in other runs of the same
+  RTL (section Failing Paths).
 - Only the controller and the crossbar were run through layout. The ALU
   datapath (62,632 cells) is over 40,000 cells and has no parameter that
   reduces it.

@@ -182,6 +182,9 @@ module tb_mbp_dfe;
     if (rst_n && stored && stored_index != next_index) begin
       fail("next index differs from the stored index");
     end
+    if (rst_n && cfg.reset && port.req) begin
+      fail("step presented in channel reset");
+    end
     if (rst_n && overrun) begin
       overrun_count++;
       if (overrun_count == 1) first_lost = lost_index;
@@ -215,7 +218,11 @@ module tb_mbp_dfe;
     end
     command_q = 1'b0;
     if (toggle_owners && own.pending == '0 && $urandom_range(0, 3) == 0) begin
-      command_bank_q = ($urandom_range(0, 1) == 0) ? cfg.first_bank : cfg.second_bank;
+      // A bank taken away is handed back by the next command, so the gaps stay
+      // short of an overrun
+      if (own.owner[cfg.first_bank] != OWNER_FE) command_bank_q = cfg.first_bank;
+      else if (own.owner[cfg.second_bank] != OWNER_FE) command_bank_q = cfg.second_bank;
+      else command_bank_q = ($urandom_range(0, 1) == 0) ? cfg.first_bank : cfg.second_bank;
       command_owner_q = (own.owner[command_bank_q] == OWNER_FE) ? OWNER_ALU : OWNER_FE;
       command_q = 1'b1;
     end
@@ -248,7 +255,8 @@ module tb_mbp_dfe;
 
   task automatic run_case(input int unsigned taps, input int unsigned decim_log2,
                           input int unsigned outputs, input int unsigned gap_max,
-                          input bit full_scale, input int unsigned burst = 1);
+                          input bit full_scale, input int unsigned burst = 1,
+                          input bit half_gain = 1'b0);
     cfg.reset  = 1'b1;
     cfg.enable = 1'b0;
     repeat (20) tick();
@@ -260,6 +268,7 @@ module tb_mbp_dfe;
     cfg.base = OFFSET_W'($urandom_range(0, 4095)) & ~((OFFSET_W'(1) << cfg.seg_log2) - 1'b1);
     for (int c = 0; c < NUM_COEFS; c++) begin
       coefs[c] = full_scale ? FIR_COEF_W'($urandom()) : FIR_COEF_W'($urandom_range(0, 4095) - 2048);
+      if (half_gain) coefs[c] = FIR_COEF_W'(1 << (FRAC_W - 1));
     end
     first_index = {$urandom(), $urandom()};
     first_index = index_t'(first_index);
@@ -329,6 +338,23 @@ module tb_mbp_dfe;
     if (output_count != 5) begin
       fail($sformatf("input overrun: %0d outputs", output_count));
     end
+  endtask
+
+  // A reset in mid-stream drops every output still in the channel
+  task automatic reset_midstream_case(input int unsigned delay);
+    run_case(16, 0, 5, 8, 1'b0);
+    check_timing = 1'b0;
+    repeat (20) begin
+      tdata  = $urandom();
+      tvalid = 1'b1;
+      tick();
+      tvalid = 1'b0;
+      repeat (5) tick();
+    end
+    repeat (delay) tick();
+    cfg.reset = 1'b1;
+    repeat (20) tick();
+    check_timing = 1'b1;
   endtask
 
   // Without ownership eight outputs wait, the ninth and tenth are lost
@@ -401,9 +427,16 @@ module tb_mbp_dfe;
     run_case(63, 2, 100, 8, 1'b1);
     run_case(64, 3, 60, 8, 1'b1);
     run_case(1, 0, 50, 8, 1'b1);
+
+    // A single tap of one half puts every odd input on a rounding tie
+    run_case(1, 0, 200, 8, 1'b0, 1, 1'b1);
+    run_case(2, 1, 100, 8, 1'b0, 1, 1'b1);
     run_case(7, 1, 100, 12, 1'b0);
     run_case(32, 0, 90, 8, 1'b0, 3);
     run_case(64, 1, 90, 8, 1'b1, 4);
+    for (int delay = 0; delay < 12; delay++) begin
+      reset_midstream_case(delay);
+    end
     input_overrun_case();
     output_overrun_case();
     check_timing  = 1'b0;

@@ -32,9 +32,8 @@ controller jobs. The reference flow is ASAP7 at 368.64 MHz on one clock.
 ## Status
 
 The units in the diagram are built and run together in `mbp_top`. The MAC
-cluster (`mbp_cmac`), the front end (`mbp_dfe`) and the code generator
-(`mbp_cgen`) are not built yet. Their instructions trap as in a build
-without them, and the antenna inputs refuse every sample. The list of known
+cluster (`mbp_cmac`) and the code generator (`mbp_cgen`) are not built yet.
+Their instructions trap as in a build without them. The list of known
 issues is in [doc/known_issues.rst](doc/known_issues.rst).
 
 ## Features that work
@@ -55,6 +54,10 @@ issues is in [doc/known_issues.rst](doc/known_issues.rst).
   handling and the ownership fault.
 - AXI4-Lite host slave with the TCM windows, the register pages and the
   mailbox, and the trigger unit with the interrupt controller.
+- Two-channel front end: a symmetric FIR of up to 64 taps with decimation
+  by 1, 2, 4 or 8 per channel, 48-bit sample counters, segment buffers
+  written through the FE crossbar ports under bank ownership, and overrun
+  detection with the first lost index.
 
 ## Documents
 
@@ -96,13 +99,13 @@ that measured it.
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Tests | 77 runs pass, 2 runs of the listed known issue `top_axil_regs` fail | `make test` |
+| Tests | 79 runs pass, 2 runs of the listed known issue `top_axil_regs` fail | `make test` |
 | Retire-cycle and commit-cycle mismatches in the top-level tests | 0 | `make test` |
 | Mutants | 23 rows: 20 killed, 3 proved equivalent, none waived | `make mutants` |
 | Ownership models | no error, 551,808 and 12,808 states | `make model` |
 | Formal proofs (crossbar ownership, queue order, job starts) | all proved unbounded | `make formal` |
 | Line and branch coverage of the RTL, before the last ALU cluster timing change | 99.3% and 99.1% | `make coverage` |
-| Worst slack at 2.713 ns, netlist timing | -141.1 ps in the controller, every other unit met (ALU cluster +63.6 ps) | `make synth` |
+| Worst slack at 2.713 ns, netlist timing | +23.7 ps in the controller, every unit met (front end +176.3 ps) | `make synth` |
 | Layout setup slack, slow corner | crossbar +78.6 ps, controller -91.4 ps | `make pnr` |
 | DMA throughput without backpressure | 1 row per cycle (1,024 rows in 1,038 cycles) | `make test` (dma_throughput) |
 
