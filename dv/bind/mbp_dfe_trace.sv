@@ -26,7 +26,8 @@ module mbp_dfe_trace
   // A step presented in cycle p enters its bank in p+1
   always @(posedge clk_i) begin
     if (log_file != 0 && mbp_tb_pkg::core_running && req === 1'b1 && write === 1'b1) begin
-      $fwrite(log_file, "%0d %0h %0d %0d %08x\n", mbp_tb_pkg::core_count + 1, index, bank, offset, data);
+      $fwrite(log_file, "%0d %0h %0d %0d %08x\n", mbp_tb_pkg::core_count + 1, index, bank, offset,
+              data);
       $fflush(log_file);
     end
   end

@@ -102,7 +102,8 @@ module mbp_axis_source #(
       accepted_cycle.push_back(cycle);
       if (log_file != 0) $fwrite(log_file, "%0d %0d %08x\n", CHANNEL, cycle, tdata_o);
       if (in_reset(cycle)) begin
-        note_error($sformatf("%m: beat accepted in cycle %0d while the channel is in reset", cycle));
+        note_error($sformatf("%m: beat accepted in cycle %0d while the channel is in reset", cycle
+                   ));
       end
     end else if (tvalid_o === 1'b1) begin
       missed_count++;
@@ -197,7 +198,9 @@ module mbp_axis_source #(
       note_error($sformatf("%m: cannot open %s", path));
       return;
     end
-    while ($fscanf(file, "%d %h", cycle, word) == 2) begin
+    while ($fscanf(
+        file, "%d %h", cycle, word
+    ) == 2) begin
       schedule_cycle.push_back(cycle);
       schedule_word.push_back(word);
     end
@@ -218,7 +221,9 @@ module mbp_axis_source #(
       note_error($sformatf("%m: cannot open %s", path));
       return;
     end
-    while ($fscanf(file, "%d %d %d", channel, first, last) == 3) begin
+    while ($fscanf(
+        file, "%d %d %d", channel, first, last
+    ) == 3) begin
       if (channel == CHANNEL) begin
         reset_first.push_back(first);
         reset_last.push_back(last);
