@@ -56,7 +56,9 @@ main:
 
 # DMA loop with its done interrupt for the controller
         SETREG  MBP_EVT_GUARD, GUARD
+#ifndef JOBS_WITHOUT_INTERRUPTS
         SETREG  MBP_EVT_IRQ_EN_CTL, MBP_IRQ_DMA_DONE
+#endif
         li      t0, 1 << 11
         csrw    mie, t0
         csrsi   mstatus, 8
