@@ -214,9 +214,11 @@ class TopModel:
         self.dma.before_start = self.before_dma
         alu_execute = self.alu.execute
 
+        # A step presented in cycle p enters its bank in p+1, after the front
+        # end's writes that entered by p
         def execute(operation):
             accesses = [access.cycle for access in operation.reads + operation.stores]
-            self.front_end.advance(max(accesses + [operation.start]) + 1, settle=False)
+            self.front_end.advance(max(accesses + [operation.start]), settle=False)
             alu_execute(operation)
 
         self.alu.execute = execute

@@ -177,6 +177,7 @@ class Events(RegisterDevice):
         self.in_job.set(cycle + 1, True)
         if late:
             self.late |= 1 << start.trigger
+            self.sticky_events.append((cycle, "late", start.trigger))
             self.raise_event(IRQ_TRIG_LATE, cycle)
         return Job(start.due - 0, start.entry, start.trigger)
 
