@@ -2009,7 +2009,9 @@ offered in the next cycle is accepted if the channel is enabled. A channel that 
 ``tready`` low and finishes the samples it has taken. The taps, coefficients,
 decimation and buffer registers should be written while the channel is in
 reset. ``DFE_COUNT`` reads the index of the next output that the filter
-completes. The trigger unit
+completes. A channel entering reset keeps that index, so the outputs that
+the reset drops keep theirs and the next run continues after them unless
+``DFE_COUNT`` is written. The trigger unit
 sees a channel as running while it is enabled and out of reset.
 
 Triggers
