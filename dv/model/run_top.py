@@ -20,7 +20,6 @@ from mbp_model.mbx import Mailbox  # noqa: E402
 from mbp_model.scenario import ClusterPort, Scenario, number  # noqa: E402
 from mbp_model.vseq import AluCluster, UnsupportedError, VseqRegisters  # noqa: E402
 
-EVT_IRQ_STATUS = iss.REG_BASE + 1 * iss.PAGE_BYTES
 MASK128 = (1 << 128) - 1
 FINAL = 1 << 62
 
