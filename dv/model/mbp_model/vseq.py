@@ -212,18 +212,27 @@ class AluCluster(ClusterPort):
         self.faults = []
         self.finished_upto = 0
         self.retires = []
+        self.config_cache = (0, 0, [0] * ALU_CFG_COUNT)
 
     # ------------------------------------------------------------------------
     # Push and start
     # ------------------------------------------------------------------------
 
     def configuration(self):
-        """Configuration registers after every write that was not dropped by a fault."""
-        config = [0] * ALU_CFG_COUNT
-        for item in self.operations:
+        """Configuration registers after every write that was not dropped by a fault.
+
+        Only a new fault can drop an entry that an earlier call has seen, so
+        the registers are kept from call to call until the next fault.
+        """
+        seen, faults, config = self.config_cache
+        if faults != len(self.faults):
+            seen, config = 0, [0] * ALU_CFG_COUNT
+        config = list(config)
+        for item in self.operations[seen:]:
             if item.is_config and item.dropped_at is None:
                 config[item.entry.func] = item.entry.rs1_value & MASK32
-        return config
+        self.config_cache = (len(self.operations), len(self.faults), config)
+        return list(config)
 
     def push(self, entry):
         operation = Operation(entry, len(self.operations), self.configuration())
@@ -385,12 +394,20 @@ class AluCluster(ClusterPort):
         return self.level(cycle) >= QUEUE_DEPTH
 
     def level(self, cycle):
+        """Entries in the queue in cycle.
+
+        Starts of entries that no fault dropped rise strictly, and a dropped
+        entry leaves before the next start, so the search stops at the first
+        such start before cycle.
+        """
         count = 0
-        for operation in self.operations:
+        for operation in reversed(self.operations):
             pushed = operation.entry.cycle
             end = operation.start if operation.dropped_at is None else min(operation.start, operation.dropped_at)
             if pushed < cycle <= end:
                 count += 1
+            if operation.dropped_at is None and operation.start < cycle:
+                break
         return count
 
     def next_change(self, cycle):
