@@ -193,10 +193,10 @@ class Events(RegisterDevice):
         return bool(self.status(cycle) & self.en_ctl.at(cycle))
 
     def allowed(self, cycle):
-        """Interrupt guard of cycle; a fired trigger holds it until its job starts."""
-        seen = cycle - GUARD_DELAY
+        """Interrupt guard of cycle; a start pending in the cycle before holds it too."""
+        seen = cycle - 1
         for start in self.pending + self.starts[-2:]:
-            if start.fire <= seen and (start.start is None or start.start > seen):
+            if start.fire < seen and (start.start is None or start.start >= seen):
                 return False
         guard = self.guard.at(cycle - GUARD_DELAY)
         for trigger in self.triggers:
