@@ -181,7 +181,7 @@ class Channel:
     def __init__(self, number, front_end):
         self.number = number
         self.front_end = front_end
-        self.dropped_now = False
+        self.dropped_now = None
         self.losses = []
         self.registers = {DFE_CTRL: CTRL_RESET, DFE_TAPS: 1, DFE_BUF: 0, DFE_BUF_BASE: 0}
         self.coefficients = [0] * COEFFICIENTS
@@ -213,6 +213,8 @@ class Channel:
         self.waiting = []
         self.completed = 0
         self.settled = 0
+        self.settled_ahead = set()
+        self.dropped_now = None
         self.start_count = self.count
 
     # ------------------------------------------------------------------------
@@ -263,7 +265,11 @@ class Channel:
     # ------------------------------------------------------------------------
 
     def next_index(self):
-        """Index of the first output not yet stored or dropped."""
+        """Index of the first output in index order that is neither stored nor dropped.
+
+        Outputs are dropped newest first, so while older ones wait in the
+        output FIFO this is the FIFO's head.
+        """
         return (self.start_count + self.settled) & INDEX_MASK
 
     def record_overrun(self, index, cycle):
@@ -342,7 +348,7 @@ class Channel:
             if present >= OUTPUT_DEPTH:
                 self.lost_outputs.append((cycle, index))
                 self.record_overrun(index, cycle)
-                self.dropped_now = True
+                self.dropped_now = index
             else:
                 self.waiting.append((index, output, cycle))
         if self.waiting:
@@ -353,8 +359,12 @@ class Channel:
                 store = (cycle, index, bank, offset, output)
         return store
 
-    def settle(self, dropped, stored):
-        self.settled += dropped + stored
+    def settle(self, indices):
+        for index in indices:
+            self.settled_ahead.add((index - self.start_count) & INDEX_MASK)
+        while self.settled in self.settled_ahead:
+            self.settled_ahead.remove(self.settled)
+            self.settled += 1
 
 
 # ============================================================================
@@ -409,7 +419,7 @@ class FrontEnd(RegisterDevice):
             self.cycle += 1
             now = self.cycle
             for channel in self.channels:
-                channel.dropped_now = False
+                channel.dropped_now = None
                 store = channel.step(now)
                 if store is not None:
                     _, index, bank, offset, output = store
@@ -418,7 +428,10 @@ class FrontEnd(RegisterDevice):
                     channel.stores.append(store)
                     self.report(channel.number, index, now)
                 if not channel.in_reset:
-                    channel.settle(int(channel.dropped_now), int(store is not None))
+                    settled = [store[1]] if store is not None else []
+                    if channel.dropped_now is not None:
+                        settled.append(channel.dropped_now)
+                    channel.settle(settled)
                 channel.close_cycle()
                 self.next_history[channel.number].set(now + 1, channel.next_index())
 
