@@ -340,6 +340,7 @@ def main():
     parser.add_argument("--compare-stores", help="prefix of the testbench's buffer write logs, one per channel")
     parser.add_argument("--fe-stores", help="write the front-end buffer writes, one file per channel with this prefix")
     parser.add_argument("--expect", action="append", default=[], help="NAME=COUNT: a case the run must contain")
+    parser.add_argument("--limit", action="append", default=[], help="NAME=COUNT: a case the run may contain at most")
     args = parser.parse_args()
     if args.compare_commits and not args.out or args.compare_retire_alu and not args.retire_alu:
         parser.error("a comparison needs the predicted file it compares with (--out, --retire-alu)")
@@ -417,7 +418,7 @@ def main():
         status = max(status, compare_jobs(model, args.compare_commits))
     if args.filter_check:
         status = max(status, filter_check(model))
-    status = max(status, check_expectations(model, args.expect))
+    status = max(status, check_expectations(model, args.expect, args.limit))
 
     # Comparisons with the RTL logs, one run at a time
     here = os.path.dirname(os.path.abspath(__file__))
@@ -622,13 +623,15 @@ def filter_check(model):
     return 1 if failures else 0
 
 
-def check_expectations(model, expectations):
+def check_expectations(model, expectations, limits=()):
     """Cases that the run must contain, counted in the model."""
     starts = model.events.starts
     log = model.controller.job_log
     counts = {
         "jobs": len(starts),
         "late": sum(start.start != start.due for start in starts),
+        "late_alone": sum(start.start != start.due for number, start in enumerate(starts)
+                          if number == 0 or (starts[number - 1].sample, starts[number - 1].index) != (start.sample, start.index)),
         "missed": sum(start.missed for start in starts),
         "stale": len(model.events.stale_arms),
         "wfi_at_fire": sum(1 for start, job in zip(starts[1:], log) if job.get("wfi") == start.fire),
@@ -649,6 +652,12 @@ def check_expectations(model, expectations):
         value = counts.get(name)
         if value is None or value < int(least or 1):
             print(f"run_top: expected at least {least or 1} of {name}, the run has {value}")
+            status = 1
+    for limit in limits:
+        name, _, most = limit.partition("=")
+        value = counts.get(name)
+        if value is None or value > int(most or 0):
+            print(f"run_top: expected at most {most or 0} of {name}, the run has {value}")
             status = 1
     print("cases: " + ", ".join(f"{name} {value}" for name, value in counts.items()))
     return status

@@ -15,6 +15,7 @@
         .equ    TIGHT_AHEAD,    6
         .equ    TIGHT_SPIN,     3
         .equ    GAP_HOLD,       60
+        .equ    GAP_AHEAD,      11
 
 # Register use across jobs: s0 jobs run, s1 generator state, s2 ALU
 # retire count, s10 DMA interrupts, s11 set once the DMA loop must stop
@@ -178,10 +179,12 @@ job:
 
 # A trigger inside an output overrun on channel 0: the bank is held while
 # the output FIFO fills, so the trigger fires on the first sample after
-# the gap and is missed. The overrun stays flagged to the end.
+# the gap and is missed. The overrun stays flagged to the end. The trigger
+# stays within EVT_GUARD of the next index, because the dropped samples
+# bring its fire closer than the guard's 6 cycles a sample.
 .Lgap:
         li      a3, 0
-        li      a4, 20
+        li      a4, GAP_AHEAD
         call    arm_next
         OWN     MBP_OWN_TRANSFER, 0, MBP_OWNER_FE, MBP_OWNER_ALU
         li      t1, GAP_HOLD
