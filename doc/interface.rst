@@ -2065,7 +2065,10 @@ sample enters its bank and m the cycle of a register write.
 * The interrupt guard is registered. In cycle c it uses the trigger
   indices, channels, ``EVT_ARMED`` and ``EVT_GUARD`` of cycle c-2 and the
   channels' next indices of cycle c-3. A trigger whose channel is not
-  running does not hold the interrupt.
+  running does not hold the interrupt. A trigger that has fired holds the
+  interrupt from its fire cycle until its start pulse, also seen in c-2, so
+  an interrupt released by the fire cannot take the controller just before
+  the start pulse and make the job late.
 * A source event in cycle m shows in ``EVT_IRQ_STATUS`` from m+1 and on
   ``irq_o`` from m+2. The controller's external interrupt follows the
   status and ``EVT_IRQ_EN_CTL`` without a register.
