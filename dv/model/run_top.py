@@ -224,6 +224,7 @@ class TopModel:
         self.registers.attach(1, self.events)
         xbar_page = xbar.XbarRegisters(self.ownership, self.banks)
         xbar_page.clusters = lambda: [self.alu, self.mac]
+        xbar_page.before_count = lambda cycle: self.front_end.advance(cycle - 1)
         self.registers.attach(2, xbar_page)
         self.registers.attach(3, self.dma)
         self.registers.attach(4, VseqRegisters(self.alu))

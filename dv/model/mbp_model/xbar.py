@@ -241,6 +241,7 @@ class XbarRegisters(RegisterDevice):
         self.ownership = ownership
         self.banks = banks
         self.clusters = lambda: []
+        self.before_count = lambda cycle: None
 
     def offset(self, address):
         return address - REG_BASE - XBAR_PAGE * PAGE_BYTES
@@ -259,6 +260,7 @@ class XbarRegisters(RegisterDevice):
         slot = self.counter_slot(offset)
         if slot is None:
             return False, 0
+        self.before_count(cycle)
         pending = [count for cluster in self.clusters() for count in cluster.pending_counts(cycle)]
         return True, self.banks.counter(slot[0], slot[1], cycle, pending)
 
