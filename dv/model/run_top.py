@@ -246,7 +246,7 @@ class TopModel:
         # A step presented in cycle p enters its bank in p+1, after the front
         # end's writes that entered by p
         def run(operation):
-            accesses = [access.cycle for access in operation.reads + operation.stores]
+            accesses = [access.cycle for access in operation.presented(operation.reads + operation.stores)]
             self.front_end.advance(max(accesses + [operation.start]), settle=False)
             execute(operation)
 
