@@ -424,6 +424,7 @@ class FrontEnd(RegisterDevice):
                 if store is not None:
                     _, index, bank, offset, output = store
                     self.banks.write(bank, offset, output)
+                    self.banks.generators[bank] = None
                     self.banks.count(bank, 1, now, True)
                     channel.stores.append(store)
                     self.report(channel.number, index, now)

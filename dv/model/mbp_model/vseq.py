@@ -524,7 +524,7 @@ class AluCluster(ClusterPort):
                 generators[access.bank] = [operation.streams[name], 0]
             state = generators[access.bank]
             if state is None:
-                raise UnsupportedError(f"a step of {operation.entry.pc:#x} continues a DMA stream on bank {access.bank}")
+                raise UnsupportedError(f"a step of {operation.entry.pc:#x} continues a DMA or front-end stream on bank {access.bank}")
             stream, position = state
             offsets = [stream.offset(position + place) for place in range(len(access.elements))]
             if len({offset % 4 for offset in offsets}) != len(offsets) or stream.mode == xbar.BITREV and len(offsets) > 1:

@@ -179,7 +179,7 @@ class Banks:
     def __init__(self):
         self.words = [[None] * BANK_WORDS for _ in range(BANKS)]
         # Address generator of each bank as [stream, next element], None
-        # after a DMA access, whose stream the model does not follow
+        # after a DMA or front-end access, whose stream the model does not follow
         self.generators = [[Stream(0, 0), 0] for _ in range(BANKS)]
         self.read_events = [[] for _ in range(BANKS)]
         self.write_events = [[] for _ in range(BANKS)]
