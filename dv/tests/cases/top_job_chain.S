@@ -208,7 +208,6 @@ job:
         bnez    t1, .Ltight_spin
         nop
         nop
-        nop
         srli    t1, s0, 3
         andi    t1, t1, 7
         slli    t1, t1, 2
