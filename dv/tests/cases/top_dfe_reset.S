@@ -5,6 +5,7 @@
 #include "top_dfe_macros.inc"
 
         .equ    ROUNDS,         12
+        .equ    BEAT_PHASE,     0
 
         .text
         .globl  main
@@ -18,16 +19,24 @@ main:
         li      s0, 0
         li      s3, 100
 
-# Channel 1 alone is reset for a swept number of cycles and released with a
-# new counter preset; channel 0 keeps running
+# Channel 1 alone is reset and released with a new counter preset; channel
+# 0 keeps running. The poll exit drifts against the beats, so the release
+# write is placed from mcycle, k mod 6 + 1 cycles ahead of a beat in round k.
+# BEAT_PHASE aligns mcycle with antenna 1's beats of the setup file.
 .Lround:
         li      t0, MBP_DFE_COUNT_LO(1)
 .Lwait:
         lw      t1, 0(t0)
         bltu    t1, s3, .Lwait
         SETREG  MBP_DFE_CTRL(1), DFE_RESET | DFE_ENABLE
-        li      t2, 6
-        remu    t2, s0, t2
+        li      t1, 6
+        csrr    t2, mcycle
+        remu    t2, t2, t1
+        remu    t3, s0, t1
+        add     t2, t2, t3
+        li      t3, BEAT_PHASE + 12
+        sub     t2, t3, t2
+        remu    t2, t2, t1
         slli    t2, t2, 2
         la      t0, .Lrelease
         sub     t0, t0, t2
