@@ -2053,12 +2053,16 @@ A channel in reset (``DFE_CTRL.RESET`` = 1, its reset value) holds
 ``tready`` low, empties both FIFOs, clears the filter's delay line and keeps
 its sample counter at ``DFE_COUNT``, which can be written only then. A
 ``DFE_COUNT`` write in the last cycle of the reset applies to the first
-output. When RESET is written 0, the first beat offered in the next cycle is
-accepted if the channel is enabled. A channel that is out of reset but disabled holds
+output. A reset written in cycle m holds the channel from m+1, but an
+output whose step was presented in m still enters its bank in m+1 and is
+reported to the trigger unit. When RESET is written 0, the first beat
+offered in the next cycle is accepted if the channel is enabled. A channel that is out of reset but disabled holds
 ``tready`` low and finishes the samples it has taken. The taps, coefficients,
 decimation and buffer registers should be written while the channel is in
 reset. ``DFE_COUNT`` reads the index of the next output that the filter
-completes. The trigger unit
+completes. A channel entering reset keeps that index, so the outputs that
+the reset drops keep theirs and the next run continues after them unless
+``DFE_COUNT`` is written. The trigger unit
 sees a channel as running while it is enabled and out of reset.
 
 Triggers
@@ -2112,7 +2116,10 @@ sample enters its bank and m the cycle of a register write.
 * The interrupt guard is registered. In cycle c it uses the trigger
   indices, channels, ``EVT_ARMED`` and ``EVT_GUARD`` of cycle c-2 and the
   channels' next indices of cycle c-3. A trigger whose channel is not
-  running does not hold the interrupt.
+  running does not hold the interrupt. A trigger that has fired holds the
+  interrupt from its fire cycle until its start pulse, also seen in c-2, so
+  an interrupt released by the fire cannot take the controller just before
+  the start pulse and make the job late.
 * A source event in cycle m shows in ``EVT_IRQ_STATUS`` from m+1 and on
   ``irq_o`` from m+2. The controller's external interrupt follows the
   status and ``EVT_IRQ_EN_CTL`` without a register.

@@ -12,10 +12,9 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from mbp_model import cmac, iss, xbar  # noqa: E402
+from mbp_model import dfe, evt, iss, xbar  # noqa: E402
 from mbp_model.cgen import CgenRegisters, CodeGenerator, ModelOrderError  # noqa: E402
 from mbp_model.ctl_timing import Commit, Controller, ModelError  # noqa: E402
-from mbp_model.evt import EventPage, ExternalLine  # noqa: E402
 from mbp_model.dma import Dma, DmaModelError, SystemMemory, read_rows, ROW_BYTES  # noqa: E402
 from mbp_model.glb import Global  # noqa: E402
 from mbp_model.mbx import Mailbox  # noqa: E402
@@ -23,7 +22,6 @@ from mbp_model.scenario import Scenario, number  # noqa: E402
 from mbp_model.vmac import MacCluster, VmacRegisters  # noqa: E402
 from mbp_model.vseq import AluCluster, UnsupportedError, VseqRegisters  # noqa: E402
 
-EVT_IRQ_STATUS = iss.REG_BASE + 1 * iss.PAGE_BYTES
 MASK128 = (1 << 128) - 1
 FINAL = 1 << 62
 
@@ -173,7 +171,7 @@ class SignalledMailbox(Mailbox):
 
 
 class TopModel:
-    def __init__(self, words, data, memory, max_cycles, measured=None, core_reset=None, build=None):
+    def __init__(self, words, data, memory, max_cycles, measured=None, core_reset=None, build=None, antennas=(), write_responses=None):
         self.words = words
         self.build = build or iss.BuildOptions()
         self.max_cycles = max_cycles
@@ -182,19 +180,33 @@ class TopModel:
         self.registers = iss.SpecRegisters()
         self.ownership = xbar.Ownership()
         self.banks = xbar.Banks()
-        self.evt = EventPage(self.registers, before_read=lambda cycle: self.mac.advance_fifo(cycle))
+
+        # Front end and triggers
+        self.events = evt.Events(before_status=lambda cycle: self.mac.advance_fifo(cycle))
+        self.front_end = dfe.FrontEnd(self.ownership, self.banks, raise_event=self.raise_event, report=self.events.report)
+        self.events.front_end = self.front_end
+        self.front_end.before = self.settle_clusters
+        self.schedules = []
+        for channel, spec in enumerate(antennas):
+            beats = dfe.beat_schedule(spec) if spec else []
+            self.schedules.append(beats)
+            self.front_end.load_beats(channel, beats)
+
+        # Clusters and code generator
         self.codegen = CodeGenerator()
         self.alu = AluCluster(self.ownership, self.banks, codegen=self.codegen)
-        self.mac = MacCluster(self.ownership, self.banks, self.evt.raise_timed)
+        self.mac = MacCluster(self.ownership, self.banks, self.raise_event)
         self.join_clusters()
+
         self.dma = Dma(
             memory,
             self.ownership,
             self.banks,
-            before_start=self.resolve_clusters,
+            before_start=self.before_dma,
             load_probe=measured.load_value if measured else None,
             raise_event=self.raise_event,
         )
+        self.dma.write_responses = write_responses
         signal = None
         if self.core_reset:
             signal = (number(self.core_reset["signal_address"]), number(self.core_reset["signal_value"]))
@@ -206,33 +218,50 @@ class TopModel:
             dma_busy=lambda cycle: self.dma.busy(cycle, probe=False),
         )
         self.glb.core_reset = False
+
+        # Register pages
         self.registers.attach(0, self.glb)
-        self.registers.attach(1, self.evt)
+        self.registers.attach(1, self.events)
         xbar_page = xbar.XbarRegisters(self.ownership, self.banks)
         xbar_page.clusters = lambda: [self.alu, self.mac]
+        xbar_page.before_count = lambda cycle: self.front_end.advance(cycle - 1)
         self.registers.attach(2, xbar_page)
         self.registers.attach(3, self.dma)
         self.registers.attach(4, VseqRegisters(self.alu))
         self.registers.attach(5, VmacRegisters(self.mac))
         self.attach_codegen()
+        self.registers.attach(7, self.front_end)
         self.registers.attach(8, self.mailbox)
         self.controller = self.new_controller(data)
         self.runs = []
 
     def join_clusters(self):
+        """Make the two clusters peers, each computing its steps after the front end's earlier writes."""
         self.alu.peers = [self.mac]
         self.mac.peers = [self.alu]
+        for cluster in (self.alu, self.mac):
+            cluster.execute = self.after_front_end(cluster.execute)
 
-    def mac_event_cycles(self, cycle):
-        """Cycles of known MAC faults and of SEARCH pushes still to come."""
-        cycles = [fault["visible"] for fault in self.mac.faults]
-        cycles += [when for when, _, _ in self.mac.pushes[self.mac.fifo_upto:]]
-        cycles += [operation.retire for operation in self.mac.operations if not operation.is_config and operation.op == cmac.OP_SEARCH and operation.retire]
-        return cycles
+    def after_front_end(self, execute):
+        # A step presented in cycle p enters its bank in p+1, after the front
+        # end's writes that entered by p
+        def run(operation):
+            accesses = [access.cycle for access in operation.presented(operation.reads + operation.stores)]
+            self.front_end.advance(max(accesses + [operation.start]), settle=False)
+            execute(operation)
+
+        return run
 
     def resolve_clusters(self, cycle):
         self.alu.resolve(cycle)
         self.mac.resolve(cycle)
+
+    def settle_clusters(self, cycle):
+        self.resolve_clusters(cycle + 1)
+
+    def before_dma(self, cycle):
+        self.resolve_clusters(cycle)
+        self.front_end.advance(cycle)
 
     def attach_codegen(self):
         """The CGEN page, or a page of zeros in a build without the code generator."""
@@ -241,11 +270,14 @@ class TopModel:
     def new_controller(self, data):
         clusters = {iss.ALU: self.alu, iss.MAC: self.mac}
         scenario = Scenario(max_cycles=self.max_cycles, build=self.build)
-        scenario.irq_ext = ExternalLine(self.evt, lambda cycle: self.mac.advance_fifo(cycle), self.mac_event_cycles)
-        return Controller(self.words, data, scenario, device=self.registers, clusters=clusters)
+        scenario.irq_ext = evt.ExternalLine(self.events)
+        scenario.irq_allow = evt.GuardLevel(self.events)
+        controller = Controller(self.words, data, scenario, device=self.registers, clusters=clusters)
+        controller.job_source = self.events
+        return controller
 
     def raise_event(self, bit, cycle):
-        self.registers.values[EVT_IRQ_STATUS] |= 1 << bit
+        self.events.raise_event(bit, cycle)
 
     def run(self):
         try:
@@ -256,6 +288,8 @@ class TopModel:
                 except CoreResetSignal as signal:
                     self.reset_core(signal.cycle)
         finally:
+            if self.controller.end_cycle is not None:
+                self.front_end.advance(self.controller.end_cycle)
             for cluster in (self.alu, self.mac):
                 cluster.resolve(FINAL)
                 cluster.finish(FINAL, final=True)
@@ -288,7 +322,7 @@ class TopModel:
 
         self.codegen = CodeGenerator()
         self.alu = AluCluster(self.ownership, self.banks, codegen=self.codegen)
-        self.mac = MacCluster(self.ownership, self.banks, self.evt.raise_timed)
+        self.mac = MacCluster(self.ownership, self.banks, self.raise_event)
         self.join_clusters()
         self.registers.attach(4, VseqRegisters(self.alu))
         self.registers.attach(5, VmacRegisters(self.mac))
@@ -345,6 +379,15 @@ def main():
     parser.add_argument("--compare-commits", help="RTL commit log to compare with --out")
     parser.add_argument("--compare-retire-alu", help="RTL ALU retire log to compare with --retire-alu")
     parser.add_argument("--compare-retire-mac", help="RTL MAC retire log to compare with --retire-mac")
+    parser.add_argument("--antennas", help="folder for the antenna beat schedules and channel reset windows")
+    parser.add_argument("--write-responses", help="testbench log of AXI write response cycles, for DMA_DONE")
+    parser.add_argument("--compare-antennas", help="testbench log of accepted antenna beats to compare")
+    parser.add_argument("--jobs", action="store_true", help="compare every job start and end with the RTL commit log")
+    parser.add_argument("--filter-check", action="store_true", help="compare the filter outputs with a floating-point filter")
+    parser.add_argument("--compare-stores", help="prefix of the testbench's buffer write logs, one per channel")
+    parser.add_argument("--fe-stores", help="write the front-end buffer writes, one file per channel with this prefix")
+    parser.add_argument("--expect", action="append", default=[], help="NAME=COUNT: a case the run must contain")
+    parser.add_argument("--limit", action="append", default=[], help="NAME=COUNT: a case the run may contain at most")
     args = parser.parse_args()
     if (
         args.compare_commits
@@ -365,6 +408,7 @@ def main():
         memory = build_memory(setup, args.sysmem, args.sample_seed)
         measured = MeasuredCommits(args.measured_commits) if args.measured_commits else None
         max_cycles = number(setup.get("max_cycles", 2_000_000))
+        write_responses = read_cycles(args.write_responses) if args.write_responses else None
     except (OSError, ValueError, KeyError) as error:
         print(f"run_top: {error}", file=sys.stderr)
         return 2
@@ -373,13 +417,21 @@ def main():
         memory.write_image(args.sysmem_in)
 
     build = iss.BuildOptions(**{key: bool(value) for key, value in setup.get("build", {}).items()})
-    model = TopModel(words, data, memory, max_cycles, measured, setup.get("core_reset"), build)
+    try:
+        model = TopModel(words, data, memory, max_cycles, measured, setup.get("core_reset"), build, setup.get("antennas", []), write_responses)
+    except dfe.FrontEndError as error:
+        print(f"run_top: {error}", file=sys.stderr)
+        return 2
+    if args.antennas:
+        write_antennas(model, args.antennas)
     status = 0
     try:
         model.run()
-    except (ModelError, iss.ProgramError, DmaModelError, UnsupportedError, ModelOrderError) as error:
+    except (ModelError, iss.ProgramError, DmaModelError, UnsupportedError, ModelOrderError, dfe.FrontEndError) as error:
         print(f"run_top: {error}", file=sys.stderr)
         status = 1
+    if args.antennas:
+        write_antennas(model, args.antennas)
 
     controller = model.controller
     if args.out:
@@ -410,6 +462,22 @@ def main():
             f"{retires} ALU and {mac_retires} MAC retires, end in cycle {controller.end_cycle}"
         )
 
+    # Front-end and job checks
+    if args.fe_stores:
+        for channel in model.front_end.channels:
+            with open(f"{args.fe_stores}.{channel.number}", "w", encoding="ascii") as handle:
+                for cycle, index, bank, offset, word in channel.stores:
+                    handle.write(f"{cycle} {index:x} {bank} {offset} {word:08x}\n")
+    if args.compare_antennas:
+        status = max(status, compare_antennas(model, args.compare_antennas))
+    if args.compare_stores:
+        status = max(status, compare_stores(model, args.compare_stores))
+    if args.jobs and args.compare_commits:
+        status = max(status, compare_jobs(model, args.compare_commits))
+    if args.filter_check:
+        status = max(status, filter_check(model))
+    status = max(status, check_expectations(model, args.expect, args.limit))
+
     # Comparisons with the RTL logs, one run at a time
     here = os.path.dirname(os.path.abspath(__file__))
     comparisons = []
@@ -430,6 +498,228 @@ def main():
             result = subprocess.run([sys.executable, os.path.join(here, script), expected_run, measured_run] + options, check=False)
             if result.returncode != 0:
                 status = max(status, 1)
+    return status
+
+
+# ============================================================================
+# Front end and jobs
+# ============================================================================
+
+
+def read_cycles(path):
+    with open(path, encoding="ascii") as handle:
+        return [int(line.split()[0]) for line in handle if line.strip()]
+
+
+def write_antennas(model, folder):
+    """Beat schedules for the testbench and the windows in which each channel is in reset."""
+    os.makedirs(folder, exist_ok=True)
+    for channel, beats in enumerate(model.schedules):
+        dfe.write_schedule(os.path.join(folder, f"ant{channel}.sched"), beats)
+    with open(os.path.join(folder, "reset_windows.txt"), "w", encoding="ascii") as handle:
+        for channel in model.front_end.channels:
+            for first, last in channel.reset_windows:
+                handle.write(f"{channel.number} {first} {last}\n")
+            if channel.reset_since is not None:
+                handle.write(f"{channel.number} {channel.reset_since} -1\n")
+
+
+def compare_antennas(model, path):
+    """Every beat the testbench saw accepted must be one the model accepts, and the reverse."""
+    measured = {0: [], 1: []}
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 3:
+                measured[int(fields[0])].append((int(fields[1]), int(fields[2], 16)))
+    mismatches = 0
+    end = model.controller.end_cycle or 0
+    for channel in model.front_end.channels:
+        expected = [beat for beat in channel.accepted if beat[0] <= end]
+        got = [beat for beat in measured[channel.number] if beat[0] <= end]
+        missing = sorted(set(expected) - set(got))
+        extra = sorted(set(got) - set(expected))
+        for cycle, word in missing[:20]:
+            print(f"antenna {channel.number}: beat {word:08x} in cycle {cycle} should be accepted")
+        for cycle, word in extra[:20]:
+            print(f"antenna {channel.number}: beat {word:08x} in cycle {cycle} accepted, the model refuses it")
+        mismatches += len(missing) + len(extra)
+        print(f"antenna {channel.number}: {len(expected)} beats accepted, {len(channel.refused)} refused, "
+              f"{len(channel.lost_inputs)} inputs and {len(channel.lost_outputs)} outputs lost, {len(channel.stores)} stored")
+    print(f"antennas: {mismatches} mismatches")
+    return 1 if mismatches else 0
+
+
+def compare_stores(model, prefix):
+    """Buffer writes of each channel: cycle, index, bank, offset and sample, in order."""
+    import glob
+
+    mismatches = 0
+    end = model.controller.end_cycle or 0
+    for channel in model.front_end.channels:
+        paths = sorted(glob.glob(f"{prefix}.*chan{channel.number}*"))
+        if len(paths) != 1:
+            print(f"stores: channel {channel.number} has {len(paths)} logs with prefix {prefix}")
+            mismatches += 1
+            continue
+        with open(paths[0], encoding="ascii") as handle:
+            got = [tuple(line.split()) for line in handle if line.strip()]
+        got = [(int(c), int(i, 16), int(b), int(o), int(w, 16)) for c, i, b, o, w in got if int(c) <= end]
+        expected = [store for store in channel.stores if store[0] <= end]
+        bad = 0
+        for position in range(max(len(got), len(expected))):
+            left = expected[position] if position < len(expected) else None
+            right = got[position] if position < len(got) else None
+            if left != right:
+                bad += 1
+                if bad <= 20:
+                    print(f"store {position} of channel {channel.number}: expected {left}, got {right}")
+        print(f"stores: channel {channel.number}, {len(expected)} expected, {len(got)} logged, {bad} mismatches")
+        mismatches += bad
+    return 1 if mismatches else 0
+
+
+def measured_jobs(path, entries):
+    """(execute cycle of the entry instruction, execute cycle of the next WFI) of each job in the RTL log."""
+    jobs = []
+    with open(path, encoding="ascii") as log:
+        for line in log:
+            fields = line.split()
+            if len(fields) != 5:
+                continue
+            pc, insn, cycle = int(fields[0], 16), int(fields[1], 16), int(fields[4])
+            if pc in entries and (not jobs or jobs[-1][1] is not None):
+                jobs.append([cycle - 2, None])
+            elif insn == iss.INSN_WFI and jobs and jobs[-1][1] is None:
+                jobs[-1][1] = cycle - 2
+    return jobs
+
+
+def compare_jobs(model, path):
+    """Start and length of every job against the RTL log; a job is matched to
+    the first entry commit from its expected cycle on, before the next job's."""
+    starts = model.events.starts
+    log = model.controller.job_log
+    entries = {start.entry for start in starts}
+    measured = measured_jobs(path, entries)
+    mismatches = []
+    delays = {}
+    on_time_delays = []
+    position = 0
+    for number, (start, job) in enumerate(zip(starts, log)):
+        expected_execute = job["execute"]
+        limit = log[number + 1]["execute"] if number + 1 < len(log) else 1 << 62
+        while position < len(measured) and measured[position][0] < expected_execute:
+            mismatches.append(f"RTL job at cycle {measured[position][0]} before job {number} (expected {expected_execute})")
+            position += 1
+        got_execute = got_wfi = None
+        if position < len(measured) and measured[position][0] < limit:
+            got_execute, got_wfi = measured[position]
+            position += 1
+        delay = None if got_execute is None else got_execute - start.sample
+        delays[delay] = delays.get(delay, 0) + 1
+        if start.start == start.due and delay is not None:
+            on_time_delays.append(delay)
+        expected_length = None if job.get("wfi") is None else job["wfi"] - expected_execute
+        got_length = None if got_wfi is None or got_execute is None else got_wfi - got_execute
+        if got_execute != expected_execute or got_length != expected_length:
+            mismatches.append(
+                f"job {number} trigger {start.trigger} index {start.index:#x} sample cycle {start.sample}: "
+                f"first instruction in execute {got_execute}, expected {expected_execute}; "
+                f"job length {got_length}, expected {expected_length}")
+    on_time = [start for start in starts if start.start == start.due]
+    print(f"jobs: {len(starts)} started in the model, {len(on_time)} on time, {len(measured)} in the RTL log, "
+          f"{sum(start.missed for start in starts)} missed, {len(model.events.stale_arms)} stale arms")
+    print("jobs: first instruction in execute after the trigger sample (RTL): "
+          + ", ".join(f"{delay} cycles {count} times" for delay, count in sorted(delays.items(), key=lambda item: (item[0] is None, item[0] or 0))))
+    if on_time_delays:
+        print(f"jobs: jobs due on time start {min(on_time_delays)} to {max(on_time_delays)} cycles after the sample, "
+              f"jitter {max(on_time_delays) - min(on_time_delays)}")
+    for line in mismatches:
+        print(f"job mismatch: {line}")
+    print(f"jobs: {len(mismatches)} mismatches")
+    return 1 if mismatches else 0
+
+
+def filter_check(model):
+    """Model outputs against a floating-point filter, 0.5 LSB for outputs that do not saturate."""
+    try:
+        from scipy.signal import lfilter
+
+        def reference(impulse, samples):
+            return lfilter([weight / 32768.0 for weight in impulse], [1.0], samples)
+
+        name = "scipy.signal.lfilter"
+    except ImportError:
+        import numpy
+
+        def reference(impulse, samples):
+            return numpy.convolve(samples, [weight / 32768.0 for weight in impulse])[: len(samples)]
+
+        name = "a float64 NumPy convolution (SciPy is not installed)"
+    failures = 0
+    for channel in model.front_end.channels:
+        for record in channel.records:
+            if not record["outputs"]:
+                continue
+            history = record["history"]
+            worst = 0.0
+            checked = saturated = 0
+            for part in (0, 1):
+                floats = reference(record["impulse"], [float(sample[part]) for sample in history])
+                for k, _, word in record["outputs"]:
+                    value = dfe.split(word)[part]
+                    exact = floats[k * record["decimation"]]
+                    if abs(exact) >= 32767.5:
+                        saturated += 1
+                        continue
+                    checked += 1
+                    worst = max(worst, abs(value - exact))
+            bad = worst > 0.5 + 1e-9
+            failures += bad
+            print(f"filter channel {channel.number} from cycle {record['start']}: {record['taps']} taps, decimation "
+                  f"{record['decimation']}, {len(record['outputs'])} outputs, {checked} parts within "
+                  f"{worst:.4f} LSB of {name}, {saturated} saturated{' FAIL' if bad else ''}")
+    return 1 if failures else 0
+
+
+def check_expectations(model, expectations, limits=()):
+    """Cases that the run must contain, counted in the model."""
+    starts = model.events.starts
+    log = model.controller.job_log
+    counts = {
+        "jobs": len(starts),
+        "late": sum(start.start != start.due for start in starts),
+        "late_alone": sum(start.start != start.due for number, start in enumerate(starts)
+                          if number == 0 or (starts[number - 1].sample, starts[number - 1].index) != (start.sample, start.index)),
+        "missed": sum(start.missed for start in starts),
+        "stale": len(model.events.stale_arms),
+        "wfi_at_fire": sum(1 for start, job in zip(starts[1:], log) if job.get("wfi") == start.fire),
+        "shared_sample": sum(1 for first, second in zip(starts, starts[1:]) if (first.sample, first.index) == (second.sample, second.index)),
+        "input_lost": sum(len(channel.lost_inputs) for channel in model.front_end.channels),
+        "output_lost": sum(len(channel.lost_outputs) for channel in model.front_end.channels),
+        "wrap": sum(1 for start in starts if start.index < 0x1000) if any(start.index > (1 << 48) - 0x1000 for start in starts) else 0,
+        "interrupts": sum(1 for event in model.controller.events if event.kind == "interrupt"),
+        "circular_wrap": sum(1 for operation in model.alu.operations if not operation.is_config and "A" in operation.streams
+                             and operation.streams["A"].mode == xbar.CIRC
+                             and operation.streams["A"].start - operation.streams["A"].base + operation.length > operation.streams["A"].length),
+        "reset_edge_beat": sum(1 for channel in model.front_end.channels for first, last in channel.reset_windows
+                               if first > 0 and any(cycle == last + 1 for cycle, _ in channel.accepted)),
+    }
+    status = 0
+    for expectation in expectations:
+        name, _, least = expectation.partition("=")
+        value = counts.get(name)
+        if value is None or value < int(least or 1):
+            print(f"run_top: expected at least {least or 1} of {name}, the run has {value}")
+            status = 1
+    for limit in limits:
+        name, _, most = limit.partition("=")
+        value = counts.get(name)
+        if value is None or value > int(most or 0):
+            print(f"run_top: expected at most {most or 0} of {name}, the run has {value}")
+            status = 1
+    print("cases: " + ", ".join(f"{name} {value}" for name, value in counts.items()))
     return status
 
 

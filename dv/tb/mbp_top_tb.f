@@ -37,3 +37,5 @@ dv/bind/mbp_cgen_bind.sv
 dv/bind/mbp_code_chk.sv
 dv/bind/mbp_code_bind.sv
 -f dv/tb/mbp_tb.f
+dv/bind/mbp_core_clock.sv
+dv/bind/mbp_dfe_trace.sv
