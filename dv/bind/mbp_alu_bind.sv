@@ -94,3 +94,17 @@ bind mbp_calu mbp_calu_chk u_calu_chk (
     }),
     .round_count_i(round_count_q)
 );
+
+bind mbp_vseq mbp_vseq_cover #(
+    .IS_MAC(IS_MAC)
+) u_vseq_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .op_start_i (op_start),
+    .len_i      (head.len),
+    .push_i     (vq.push),
+    .fault_now_i(fault_now),
+    .step_i     (decide),
+    .dump_i     (step_dump),
+    .bcast_i    (bcast_cur)
+);

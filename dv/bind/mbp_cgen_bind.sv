@@ -28,3 +28,11 @@ bind mbp_cgen_ctx mbp_cgen_ctx_chk u_cgen_ctx_chk (
     .state_a_i  (state_a_q),
     .state_b_i  (state_b_q)
 );
+
+bind mbp_cgen mbp_cgen_cover u_cgen_cover (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .advance_i      (code.advance),
+    .context_write_i(write_1_q.valid || write_2_q.valid),
+    .jump_i         (jump_start)
+);

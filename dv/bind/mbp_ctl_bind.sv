@@ -73,3 +73,11 @@ bind mbp_ctl mbp_ctl_trace u_ctl_trace (
     .wb_we_i   (wb_we_q),
     .wb_data_i (wb_data)
 );
+
+bind mbp_ctl mbp_ctl_cover u_ctl_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .waiting_i  (job.wfi_wait),
+    .job_start_i(job.start),
+    .irq_due_i  (irq_due)
+);

@@ -29,3 +29,11 @@ bind mbp_dfe_chan mbp_dfe_chk u_dfe_chk (
     .owner        (own.owner),
     .fe_refused   (own.refused[OWNER_FE])
 );
+
+bind mbp_dfe_chan mbp_dfe_cover u_dfe_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .decim_log2_i(cfg_i.decim_log2),
+    .store_i     (port.req),
+    .overrun_i   (overrun_o)
+);

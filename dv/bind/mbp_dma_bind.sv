@@ -52,3 +52,10 @@ bind mbp_dma mbp_dma_chk #(
       u_wr.u_b_tags.push_i && u_wr.u_b_tags.full_o
     })
 );
+
+bind mbp_dma_plan mbp_dma_cover u_dma_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .load_held_i(cur_valid_q && cur_q.dir == mbp_pkg::DMA_DIR_LOAD && !ring_empty &&
+                 ring_dir_q == mbp_pkg::DMA_DIR_SAVE)
+);

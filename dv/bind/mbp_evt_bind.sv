@@ -15,3 +15,14 @@ bind mbp_evt mbp_evt_chk u_evt_chk (
     .status    (status),
     .en_host   (en_host)
 );
+
+bind mbp_evt mbp_evt_cover u_evt_cover (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .start_i       (job.start),
+    .wfi_wait_i    (job.wfi_wait),
+    .fire_i        (u_trig.fire),
+    .started_i     (u_trig.started),
+    .status_set_i  (irq_set),
+    .status_clear_i(status_clear)
+);

@@ -51,3 +51,12 @@ bind mbp_cmac_lane mbp_cmac_lane_chk u_lane_chk (
     .acc_re_i    (acc_re_q),
     .acc_im_i    (acc_im_q)
 );
+
+bind mbp_cmac mbp_cmac_cover u_cmac_cover (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .element_i(element_store.valid),
+    .bfly_i   (kind_3_q == mbp_cmac_pkg::MAC_KIND_BFLY),
+    .push_i   (u_fifo.push_i),
+    .full_i   (u_fifo.full)
+);

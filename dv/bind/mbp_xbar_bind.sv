@@ -42,3 +42,25 @@ bind mbp_mem_bank mbp_mem_chk u_mem_chk (
     .rvalid_o(rvalid_o),
     .rcount_o(rcount_o)
 );
+
+bind mbp_xbar mbp_xbar_cover u_xbar_cover (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .command_i     (regbus.req && regbus.we && regbus.addr[mbp_pkg::PAGE_AW-1:0] == mbp_pkg::XBAR_OWN_CMD),
+    .command_ok_i  (!regbus.err),
+    .command_bank_i(regbus.wdata[mbp_pkg::OWN_CMD_BANK_LSB+:mbp_pkg::BANK_W]),
+    .owner_i       (owner),
+    .bank_req_i    (bank_req),
+    .bank_rvalid_i (bank_rvalid)
+);
+
+bind mbp_mem_agen mbp_agen_cover u_agen_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .step_i      (step_i),
+    .open_i      (open_i),
+    .circular_i  (mode_q == mbp_pkg::AMODE_CIRC),
+    .falling_i   (stride_q[mbp_pkg::STRIDE_W-1]),
+    .first_i     (offset_o[0]),
+    .last_first_i(window_q[0])
+);

@@ -8,6 +8,7 @@ rtl/cgen/mbp_cgen_jump.sv
 rtl/cgen/mbp_cgen.sv
 dv/bind/mbp_cgen_chk.sv
 dv/bind/mbp_cgen_ctx_chk.sv
+dv/bind/mbp_cgen_cover.sv
 dv/bind/mbp_cgen_bind.sv
 dv/tb/mbp_tb_pkg.sv
 dv/tb/mbp_tb_clkrst.sv

@@ -12,5 +12,6 @@ rtl/cmac/mbp_cmac_fifo.sv
 rtl/cmac/mbp_cmac.sv
 dv/bind/mbp_cmac_chk.sv
 dv/bind/mbp_cmac_lane_chk.sv
+dv/bind/mbp_cmac_cover.sv
 dv/bind/mbp_mac_bind.sv
 dv/unit/cmac/mbp_cmac_tb.sv

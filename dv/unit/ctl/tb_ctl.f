@@ -19,6 +19,7 @@ rtl/ctl/mbp_ctl_tcm.sv
 rtl/ctl/mbp_ctl.sv
 dv/bind/mbp_ctl_chk.sv
 dv/bind/mbp_ctl_trace.sv
+dv/bind/mbp_ctl_cover.sv
 dv/bind/mbp_ctl_bind.sv
 dv/unit/ctl/tb_ctl_vq.sv
 dv/unit/ctl/tb_ctl.sv

@@ -8,5 +8,6 @@ rtl/dfe/mbp_dfe_fir.sv
 rtl/dfe/mbp_dfe_chan.sv
 dv/tb/mbp_tb_pkg.sv
 dv/bind/mbp_dfe_chk.sv
+dv/bind/mbp_dfe_cover.sv
 dv/bind/mbp_dfe_bind.sv
 dv/unit/dfe/tb_mbp_dfe.sv

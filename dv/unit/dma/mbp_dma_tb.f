@@ -14,6 +14,7 @@ rtl/dma/mbp_dma_wr.sv
 rtl/dma/mbp_dma_bank.sv
 rtl/dma/mbp_dma.sv
 dv/bind/mbp_dma_chk.sv
+dv/bind/mbp_dma_cover.sv
 dv/bind/mbp_dma_bind.sv
 dv/tb/mbp_tb_pkg.sv
 dv/tb/mbp_tb_clkrst.sv

@@ -9,6 +9,7 @@ rtl/evt/mbp_evt_irq.sv
 rtl/evt/mbp_evt_trig.sv
 rtl/evt/mbp_evt.sv
 dv/bind/mbp_evt_chk.sv
+dv/bind/mbp_evt_cover.sv
 dv/bind/mbp_evt_bind.sv
 dv/tb/mbp_tb_pkg.sv
 dv/tb/mbp_tb_clkrst.sv

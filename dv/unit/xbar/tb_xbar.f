@@ -16,6 +16,8 @@ dv/tb/mbp_tb_clkrst.sv
 dv/tb/mbp_watchdog.sv
 dv/bind/mbp_xbar_chk.sv
 dv/bind/mbp_mem_chk.sv
+dv/bind/mbp_xbar_cover.sv
+dv/bind/mbp_agen_cover.sv
 dv/bind/mbp_xbar_bind.sv
 dv/bind/mbp_xbar_formal_sva.sv
 dv/bind/mbp_xbar_formal_bind.sv

@@ -1,0 +1,12 @@
+// ============================================================================
+// mbp_top_cover_bind.sv  Binds the register bus cover point
+// ============================================================================
+
+bind mbp_regdec mbp_regdec_cover u_regdec_cover (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .ctl_req_i  (ctl_bus.req),
+    .ctl_addr_i (ctl_bus.addr),
+    .host_req_i (host_req_i),
+    .host_addr_i(host_addr_i)
+);
