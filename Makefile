@@ -40,6 +40,7 @@ MUTANTS       ?=
 
 COVERAGE_DIR         = $(BUILD_DIR)/coverage
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions
+COVERAGE_POINTS     := dv/tb/mbp_top_tb.f
 COVERAGE_TARGET     := 90
 COVERAGE_GATE       ?= 0
 
@@ -158,7 +159,8 @@ coverage:
 	cd $(ROOT) && $(PYTHON) scripts/coverage_summary.py --results $(COVERAGE_DIR)/results.json \
 	    --started $(COVERAGE_DIR)/started \
 	    --out $(COVERAGE_DIR) --merge '$(COVERAGE_MERGE)' --files $(default_FILES) \
-	    --exclusions $(COVERAGE_EXCLUSIONS) --target $(COVERAGE_TARGET) --gate $(COVERAGE_GATE); \
+	    --exclusions $(COVERAGE_EXCLUSIONS) --points $(COVERAGE_POINTS) \
+	    --target $(COVERAGE_TARGET) --gate $(COVERAGE_GATE); \
 	exit $$status
 
 # ----------------------------------------------------------------------------

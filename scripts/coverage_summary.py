@@ -5,6 +5,7 @@
 
 import argparse
 import json
+import re
 import shlex
 import subprocess
 import sys
@@ -96,6 +97,20 @@ def read_exclusions(path, root):
             excluded.setdefault(name, {})[line] = reason
         entries.append((name, first, first + count - 1, reason))
     return excluded, entries
+
+
+def declared_points(list_path, root):
+    """Labelled cover properties of the sources of a file list as {(file, label): line}."""
+    pattern = re.compile(r"\b(\w+)\s*:\s*(cover)\s+property\b")
+    points = {}
+    for name in listed_files(list_path, root):
+        path = root / name
+        if not path.is_file():
+            raise CoverageError(f"{list_path} names a missing file {name}")
+        text = path.read_text(encoding="utf-8", errors="replace")
+        for match in pattern.finditer(text):
+            points[(name, match.group(1))] = text.count("\n", 0, match.start(2)) + 1
+    return points
 
 
 # ============================================================================
@@ -237,7 +252,10 @@ def main():
     parser.add_argument("--files", required=True, type=Path, help="file list of the design")
     parser.add_argument("--exclusions", required=True, type=Path)
     parser.add_argument("--target", type=float, default=90.0, help="percent of lines and of branches")
-    parser.add_argument("--gate", type=int, default=0, help="1 fails the run below the target")
+    parser.add_argument("--gate", type=int, default=0,
+                        help="1 fails the run below the target or with a cover point never hit")
+    parser.add_argument("--points", type=Path, default=None,
+                        help="file list whose labelled cover properties must all appear in the data")
     parser.add_argument("--started", type=Path, default=None, help="file touched when the run started")
     parser.add_argument("--root", type=Path, default=Path.cwd())
     args = parser.parse_args()
@@ -252,6 +270,7 @@ def main():
         merge(args.merge, inputs, merged, info)
         records = read_info(info, root)
         user_points = read_user_points(merged, root)
+        declared = declared_points(args.points, root) if args.points else {}
         if args.started:
             edited = edited_since(args.started, root, set(design) | set(records))
             if edited:
@@ -303,7 +322,14 @@ def main():
     covers = {}
     for name, line, _, comment, hits in user_points:
         covers[(name, line, comment)] = covers.get((name, line, comment), 0) + hits
+    # A declared point that no passing seed elaborated counts as never hit
+    seen = {(name, comment) for name, _, comment in covers}
+    for (name, label), line in declared.items():
+        if (name, label) not in seen:
+            covers[(name, line, label)] = 0
     user_hit = len([hits for hits in covers.values() if hits > 0])
+    never_hit = sorted(point for point, hits in covers.items() if hits == 0)
+    points_met = bool(covers) and not never_hit
 
     # Summary
     report = [f"Coverage of rtl/ over {len(inputs)} passing seeds ({failed} seeds failed and are not counted)", ""]
@@ -327,6 +353,8 @@ def main():
         report.append(f"cover points: {user_hit} of {len(covers)} hit")
     else:
         report.append("cover points: the testbenches hold none")
+    for name, line, comment in never_hit:
+        report.append(f"never hit {comment}  {name}:{line}")
     for name in unused:
         report.append(f"no coverage point in {name}")
     for name, first, last, reason in entries:
@@ -334,7 +362,8 @@ def main():
     state = "on" if args.gate else "off"
     verdict = "met" if met else "missed"
     report.append(f"gate ({state}): {args.target:g}% of lines and branches {verdict}, "
-                  f"lines {line_figure:.1f}%, branches {branch_figure:.1f}%")
+                  f"lines {line_figure:.1f}%, branches {branch_figure:.1f}%, "
+                  f"cover points {'all hit' if points_met else 'missed'}")
     text = "\n".join(report) + "\n"
     (args.out / "summary.txt").write_text(text, encoding="utf-8")
     print(text, end="")
@@ -344,13 +373,14 @@ def main():
     listing = [f"{count:>4}  {name}:{first}-{last}  {text}" for count, name, first, last, text in holes]
     listing += ["", "branches not taken on lines that ran:"] + untaken
     listing += ["", "cover points never hit:"]
-    listing += [f"      {name}:{line}  {comment}" for (name, line, comment), hits in sorted(covers.items()) if hits == 0]
+    listing += [f"      {name}:{line}  {comment}" for name, line, comment in never_hit]
     (args.out / "holes.txt").write_text("\n".join(listing) + "\n", encoding="utf-8")
     print(f"largest holes ({args.out / 'holes.txt'}):")
     for line in listing[:min(len(holes), HOLES_PRINTED)]:
         print(line)
 
-    if args.gate and not met:
+    # The gate also needs every cover point hit, and a run without any fails
+    if args.gate and not (met and points_met):
         return 1
     return 0
 
