@@ -42,19 +42,135 @@ The rules of the measurement are given in the following table.
    * - Exclusions
      - Listed with a reason in ``dv/coverage/exclusions``, each matched to
        exactly one source line by its text
+   * - Cover points
+     - Every labelled cover property in the sources of
+       ``dv/tb/mbp_top_tb.f`` must be hit by a passing seed when the gate is
+       enforced. A point that no passing seed elaborates counts as not hit
 
 The summary (``summary.txt``) and the uncovered line ranges and branches
 (``holes.txt``) are written to ``build/coverage/``.
 
+Cover points
+============
+
+The test plan's corner cases, the key event of each use case and the rows
+of the collision table that the tests can reach are written as cover
+properties. They are placed in checker modules under ``dv/bind`` (the
+``*_cover.sv`` files), which the bind files of each unit attach to the RTL.
+The unit testbenches bind the same modules, so a point counts when any
+passing seed of the test list hits it. The summary lists every point that
+is not hit, and ``COVERAGE_GATE=1`` fails the run on such a point.
+
+Each point is one expression or a short sequence on signals that the
+checkers already observe. The following table lists the points, the event
+that each one shows and the tests that hit it in the run given under
+Results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 46 28
+
+   * - Point
+     - Event
+     - Hit by
+   * - ``cover_len_2``
+     - An operation of 2 elements starts
+     - ``top_alu_corr``, ``top_alu_ops``, ``alu_cluster`` and 12 more
+   * - ``cover_len_4096``
+     - An operation of 4,096 elements starts
+     - ``top_alu_corr``, ``top_alu_drop``, ``alu_cluster`` and 17 more
+   * - ``cover_circ_wrap``
+     - A continued step of a circular stream starts behind the step before it, so the buffer wraps inside a vector
+     - ``top_alu_ops``, ``top_mac_ops``, ``xbar`` and 11 more
+   * - ``cover_reconnect_draining``
+     - Read data of the old owner returns in the first cycle of a bank's new owner
+     - ``top_alu_drop``, ``top_cgen_fault``, ``xbar`` and 4 more
+   * - ``cover_trig_at_job_end``
+     - A job start falls due in the cycle the controller resumes its wait
+     - ``evt_directed``, ``evt_random``
+   * - ``cover_jump_mid_vector``
+     - A context's phase jump is written while the code generator feeds a running operation
+     - ``top_cgen_codes``, ``top_cgen_jump``, ``cgen_galois`` and 12 more
+   * - ``cover_job_on_time``
+     - A trigger starts its job 4 cycles after its fire, 9 cycles from the sample to the job's first instruction
+     - ``evt_directed``, ``evt_random``
+   * - ``cover_fe_overrun``
+     - A front-end channel raises an overrun
+     - ``dfe_channel``
+   * - ``cover_fir_store_d1``
+     - A filter output is presented for storage at decimation 1
+     - ``dfe_channel``
+   * - ``cover_fir_store_d2``
+     - The same at decimation 2
+     - ``dfe_channel``
+   * - ``cover_fir_store_d4``
+     - The same at decimation 4
+     - ``dfe_channel``
+   * - ``cover_fir_store_d8``
+     - The same at decimation 8
+     - ``dfe_channel``
+   * - ``cover_bfly_stage``
+     - A butterfly element leaves the MAC pipeline
+     - ``top_mac_fft``, ``top_mac_ops``, ``mac_datapath`` and 5 more
+   * - ``cover_search_push_full``
+     - A peak search pushes into a full result FIFO
+     - ``top_mac_clear``, ``top_mac_core_reset``, ``mac_datapath`` and 1 more
+   * - ``cover_corr_ctx_one``
+     - CORR on context codes in ONE load mode
+     - ``top_cgen_codes``, ``top_cgen_fault`` and 8 more
+   * - ``cover_corr_ctx_two``
+     - CORR on context codes in TWO load mode
+     - ``top_cgen_codes``, ``top_cgen_jump`` and 4 more
+   * - ``cover_corr_ctx_bcast``
+     - CORR on context codes in broadcast load mode
+     - ``top_cgen_codes``, ``top_cgen_jump`` and 5 more
+   * - ``cover_bcast_dump``
+     - A broadcast correlation step dumps its accumulators
+     - ``top_alu_corr``, ``top_cgen_codes``, ``alu_cluster`` and 11 more
+   * - ``cover_host_ctl_same_reg``
+     - Host and controller address one register in one cycle
+     - ``top_axil_regs``, ``top_axil_regs_min`` and 1 more
+   * - ``cover_own_back_to_back``
+     - An ownership command names the bank of a command accepted in the cycle before
+     - ``xbar``
+   * - ``cover_step_at_handover``
+     - A step enters a bank in the cycle its new owner takes effect
+     - ``top_mac_share``, ``top_mac_take_1``, ``xbar`` and 1 more
+   * - ``cover_fire_at_wfi``
+     - A trigger fires in the cycle a WFI is in execute
+     - ``evt_random``
+   * - ``cover_start_with_irq``
+     - A job start and a due interrupt meet while the controller waits
+     - ``ctl_job``, ``ctl_model_wfi``
+   * - ``cover_trig_pair``
+     - Two triggers fire on one sample
+     - ``evt_directed``, ``evt_random``
+   * - ``cover_w1c_at_set``
+     - A W1C write to the interrupt status meets the set of the same bit
+     - ``evt_directed``, ``evt_random``
+   * - ``cover_fault_at_push``
+     - A cluster fault meets the push of a vector instruction
+     - ``top_alu_drop``, ``top_mac_fault``, ``alu_cluster`` and 1 more
+   * - ``cover_ctx_write_running``
+     - A context register write is in flight while the code generator feeds an operation
+     - ``top_cgen_codes``, ``top_cgen_jump``, ``cgen_galois`` and 12 more
+   * - ``cover_save_then_load``
+     - A LOAD descriptor waits for an unfinished SAVE
+     - ``top_dma_lists``, ``dma_abort`` and 5 more
+
+Two rows of the collision table have no point yet: controller and host
+ownership commands in one cycle, and a configuration write beside a running
+operation. Both are listed among the known issues.
+
 Results
 =======
 
-The figures below were measured by ``make coverage`` on the RTL and the test
-list of commit ``6dccdbf``. The testbenches did not yet bind the checkers of
-the formal properties. Of the 79 seeds, 77 passed. Both seeds of
-``top_axil_regs`` failed, as listed among the known issues, and were not
-counted. The run took 17 minutes with two jobs, most of it in the 13
-testbench builds.
+The figures below were measured by ``make coverage TEST_JOBS=6`` on the RTL
+and the test list of commit ``2426aa0``. Of the 197 seeds, 194 passed. Both
+seeds of ``top_mac_refuse`` failed, as listed among the known issues, and
+the testbench of ``top_hard_reset`` did not build in the coverage simulator.
+None of the three was counted. The run took 41 minutes with six jobs on a
+shared machine, most of it in the testbench builds.
 
 The following table gives the figures per unit after the exclusions.
 
@@ -67,55 +183,68 @@ The following table gives the figures per unit after the exclusions.
      - Branches
      - Points excluded
    * - calu
-     - 256 / 256 (100.0%)
-     - 303 / 305 (99.3%)
+     - 310 / 310 (100.0%)
+     - 365 / 367 (99.5%)
+     - 0
+   * - cgen
+     - 306 / 306 (100.0%)
+     - 355 / 356 (99.7%)
+     - 0
+   * - cmac
+     - 841 / 844 (99.6%)
+     - 895 / 903 (99.1%)
      - 0
    * - common
      - 3 / 3 (100.0%)
      - 4 / 4 (100.0%)
      - 0
    * - ctl
-     - 657 / 657 (100.0%)
-     - 772 / 772 (100.0%)
+     - 664 / 664 (100.0%)
+     - 782 / 782 (100.0%)
      - 24
+   * - dfe
+     - 284 / 290 (97.9%)
+     - 288 / 293 (98.3%)
+     - 0
    * - dma
      - 537 / 537 (100.0%)
-     - 539 / 540 (99.8%)
+     - 540 / 540 (100.0%)
      - 3
    * - evt
-     - 219 / 221 (99.1%)
-     - 256 / 259 (98.8%)
+     - 220 / 221 (99.5%)
+     - 257 / 259 (99.2%)
      - 0
    * - mem
      - 84 / 84 (100.0%)
      - 98 / 98 (100.0%)
      - 0
    * - top
-     - 64 / 64 (100.0%)
-     - 54 / 54 (100.0%)
+     - 71 / 71 (100.0%)
+     - 61 / 61 (100.0%)
      - 0
    * - vlsu
-     - 139 / 143 (97.2%)
-     - 174 / 179 (97.2%)
+     - 153 / 153 (100.0%)
+     - 194 / 194 (100.0%)
      - 0
    * - vseq
-     - 335 / 346 (96.8%)
-     - 412 / 427 (96.5%)
+     - 416 / 416 (100.0%)
+     - 510 / 510 (100.0%)
      - 0
    * - xbar
      - 159 / 159 (100.0%)
      - 191 / 191 (100.0%)
      - 0
    * - Total
-     - 2453 / 2470 (99.3%)
-     - 2803 / 2829 (99.1%)
+     - 4048 / 4058 (99.8%)
+     - 4540 / 4558 (99.6%)
      - 27
 
-The target is met on both counts. The front end, the code generator and the
-MAC cluster are not built, so they have no figures. Packages and interfaces
-hold no coverage point. The test plan's cover points are not measured yet,
-because no testbench or checker holds a cover property or a covergroup. The
-summary counts them from the data file once they are written.
+The line and branch target is met on both counts, and all 28 cover points
+were hit. The summary was run a second time on the same data with
+``COVERAGE_GATE=1`` and passed. Packages and interfaces hold no coverage
+point. Note that ``make coverage`` itself exits with an error while
+``top_hard_reset`` does not build, because that failure is not a listed
+known issue.
 
 Exclusions
 ==========
@@ -151,29 +280,27 @@ test that would reach them. Line numbers are those of the measured tree.
    * - Location
      - Code
      - Test that would cover it
-   * - ``mbp_vseq.sv`` 112 to 119 and 350 to 354
-     - Stream setup of the MAC sequencer (``IS_MAC``)
-     - The MAC cluster tests, once ``mbp_cmac`` is built
-   * - ``mbp_vlsu.sv`` 101 and 105 to 108
-     - Chip codes taken from a context (``CSRC_CTX``, ``CSRC_CTXB``)
-     - ALU instructions with a context code source, once ``mbp_cgen`` is
-       built
-   * - ``mbp_vseq.sv`` 255 to 256
-     - Write of the context base (``VCFG_CTXBASE``)
-     - An ALU cluster case that writes the context base and reads it back
-       through a context-indexed operation
-   * - ``mbp_evt.sv`` 77 and 198
-     - Defaults of the trigger register write and read decode
-     - A trigger table access at an offset that is not one of the four
-       registers, expecting an error response and no change
-   * - ``mbp_evt_trig.sv`` 251
-     - Late counter held at its maximum
-     - A trigger that stays late until its late counter saturates
-   * - ``mbp_calu.sv`` 58 and 59
-     - Saturation of a result part to +32767 and to -32768
-     - ALU datapath cases whose results overflow the 16-bit parts in both
-       directions
-   * - ``mbp_dma_wr.sv`` 342
-     - Write fault with cause DECERR
-     - A DMA write whose response is DECERR, beside the SLVERR of
-       ``dma_write_error``
+   * - ``mbp_dfe_fir.sv`` 356 to 359
+     - Saturation of a filter output part
+     - Front-end cases whose filter sums overflow 16 bits in both directions
+   * - ``mbp_dfe_regs.sv`` 122 to 128
+     - Overrun flag and lost index in the front-end registers
+     - A top-level front-end test that forces an overrun and reads the
+       registers
+   * - ``mbp_calu.sv`` 70 and 71, ``mbp_cmac_dump.sv`` 74 and 75,
+       ``mbp_cmac_lane.sv`` 143 and 144
+     - Saturation of a 16-bit result part
+     - Datapath cases whose results overflow in both directions
+   * - ``mbp_cmac_lane.sv`` 84 to 86
+     - Accumulator overflow at the most negative high part
+     - A MAC case that drives an accumulator to its negative limit
+   * - ``mbp_cmac_twiddle.sv`` 528
+     - Default of the twiddle table
+     - None, because the 512 entries fill every 9-bit index
+   * - ``mbp_cgen_jump.sv`` 254
+     - Hold arm of the jump step function
+     - A jump case whose plan has its hold bit set
+   * - ``mbp_evt.sv`` 77 and ``mbp_evt_trig.sv`` 251
+     - Default of the trigger register decode, late counter at its maximum
+     - A trigger table access at an unused offset, and a trigger that stays
+       late until its counter saturates

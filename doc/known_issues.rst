@@ -32,7 +32,13 @@ check and every missed target, each with its reason.
      - ``top_hard_reset`` checks the first-cycle accesses, the reset values and a full second run against the model. Memory contents written by the cut run are discarded, as the specification leaves them undefined
    * - Mutant table holds 23 of its 30 rows
      - The remaining rows are drawn for the MAC cluster, the front end and the code generator. The front end is built, and its rows are not drawn yet. Three rows are proved equivalent rather than killed (M005, M012, M013), and none is waived
-   * - Coverage, formal proofs and the test plan's cover points are outside CI
-     - They join CI once every unit runs at the top level. ``make coverage`` and ``make formal`` run today. No testbench has cover properties yet, so the test plan's cover points are not measured
+   * - Coverage and formal proofs are outside CI
+     - They join CI once every unit runs at the top level. ``make coverage`` and ``make formal`` run today, and the last coverage run hit all 28 cover points of the test plan
+   * - ``top_hard_reset`` does not build in the coverage simulator
+     - Its hook waits on ``@(posedge clk iff ...)`` with function calls in the condition, which the coverage simulator rejects. The main simulator runs it, but its seeds add no coverage data and ``make coverage`` exits with an error until the wait is rewritten
+   * - Two collision rows have no cover point
+     - Controller and host ownership commands in one cycle, and a configuration write beside a running operation, have no cover point yet
+   * - Cover points on unit testbenches
+     - Twelve points are hit by unit tests only: the five trigger unit points and the five front-end points, because no top-level test drives the antenna inputs or arms a trigger, and ``cover_own_back_to_back`` and ``cover_start_with_irq``, which only ``xbar`` and ``ctl_job`` arrange. The 1,000-trigger test would hit the trigger and front-end points at the top level
    * - Layout covers two units
      - Only ``mbp_ctl`` and ``mbp_xbar`` have been taken through layout. ``mbp_calu`` has more than 40,000 cells and its lane count is fixed in the package, so it cannot yet be laid out at reduced size. No routed netlist has been checked by equivalence, and the synthesized netlist has not been simulated from unknown state

@@ -110,7 +110,7 @@ that measured it.
 | Mutants | 23 rows: 20 killed, 3 proved equivalent, none waived | `make mutants` |
 | Ownership models | no error, 551,808 and 12,808 states | `make model` |
 | Formal proofs (crossbar ownership, queue order, job starts) | all proved unbounded | `make formal` |
-| Line and branch coverage of the RTL, before the last ALU cluster timing change | 99.3% and 99.1% | `make coverage` |
+| Line and branch coverage of the RTL, and the test plan's cover points | 99.8% and 99.6%, 28 of 28 points hit | `make coverage` |
 | Worst slack at 2.713 ns, netlist timing | -60.3 ps in the controller (+23.7 ps in an earlier run of the same RTL), every other unit met (front end +104.6 ps) | `make synth` |
 | Layout setup slack, slow corner | crossbar +78.6 ps, controller -91.4 ps | `make pnr` |
 | DMA throughput without backpressure | 1 row per cycle (1,024 rows in 1,038 cycles) | `make test` (dma_throughput) |
