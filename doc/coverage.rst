@@ -61,10 +61,10 @@ The unit testbenches bind the same modules, so a point counts when any
 passing seed of the test list hits it. The summary lists every point that
 is not hit, and ``COVERAGE_GATE=1`` fails the run on such a point.
 
-Each point is one expression or a short sequence on signals that the
-checkers already observe. The following table lists the points, the event
-that each one shows and the tests that hit it in the run given under
-Results.
+Each point is one expression or a short sequence on the ports of a unit
+and the internal signals named in its bind file. The following table lists
+the points, the event that each one shows and the tests that hit it in the
+run given under Results.
 
 .. list-table::
    :header-rows: 1
