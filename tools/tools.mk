@@ -42,7 +42,7 @@ SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
 
 # Coverage simulator
 COVSIM_BUILD       := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                          --x-assign unique --x-initial unique -j 1 \
+                          --x-assign unique --x-initial unique -j 4 \
                           -f {files} --top-module {top} {params} {defines} -Mdir {build}/obj -o sim
 COVSIM_RUN         := {build}/obj/sim +verilator+seed+{seed} {random_init} {plusargs}
 COVSIM_PARAM       := -G{name}={value}
