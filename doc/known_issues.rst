@@ -7,8 +7,10 @@ Marbach-BBP Known Issues
 Open items
 ==========
 
-The table below lists every feature not yet built, every failing or missing
-check and every missed target, each with its reason.
+Every unit is built and runs in ``mbp_top``, and every test of
+``dv/tests/list.txt`` passes in ``make test``. The table below lists every
+missed target, every check that is missing or limited and every weakness
+found by a test, a probe or by reading the design, each with its reason.
 
 .. list-table::
    :header-rows: 1
@@ -16,29 +18,31 @@ check and every missed target, each with its reason.
 
    * - Item
      - Reason
-   * - MAC cluster (``mbp_cmac``) not built
-     - Custom-1 instructions trap as illegal, the VMAC page reads as zero, and the multipath combining and FFT use cases cannot run. The MAC parameters of the sequencer are written but untested
-   * - MAC result FIFO registers
-     - ``VMAC_RES_MAX``, ``VMAC_RES_INDEX`` and ``VMAC_RES_STATUS`` belong to the MAC datapath and are not decoded
-   * - Use-case acceptance figures not measured
-     - The 1,000-trigger jitter test, multipath combining, the multipath search, the FFT and the front-end tests all need the front end, the MAC cluster or the code generator
+   * - Controller setup at 2.713 ns not met in the full-design netlist timing
+     - ``make synth`` of the default build gives -38.6 ps in ``mbp_ctl`` with 48 failing endpoints, on the path from the memory stage's valid bit through the register decoder and the crossbar's ownership command check back into the trap redirect and the ITCM macro address. Every other unit meets. The register-bus load path (-141.1 ps before) and the multiply path (-11.8 ps) were fixed in two rounds, and a synthesis run of the same controller RTL without the crossbar's sub-block check gave +166.9 ps. Full-design runs of identical RTL move by 50 to 100 ps, because a change in one unit shifts the netlist of another
+   * - Layout covers one unit of the finished design
+     - ``make pnr PNR_UNIT=mbp_ctl`` meets at both corners (setup +30.2 ps slow, hold +8.7 ps fast, no router violation). ``mbp_xbar`` was laid out before the sub-block check was added. No other unit has been taken through layout, ``mbp_calu`` and ``mbp_dfe`` exceed 40,000 cells and cannot yet be run at reduced size, no routed netlist has been checked by equivalence, and the synthesized netlist has not been simulated from unknown state
    * - ISA reference covers five controller programs
      - Spike runs a second link of each program with the code moved to 0x8000_0000. It checks ``ctl_smoke``, ``ctl_alu``, ``ctl_priv``, ``ctlt_branch`` and ``ctlt_muldiv``. The random programs use AUIPC results as data, so the moved link changes them, and they are still compared with QEMU in user mode. The other controller programs read counters, ``marchid``, the register region or the hardware loop CSRs, whose values are the platform's own, and are checked against the reference model only
    * - Random start state checks only the named modules
-     - Each test starts the registers and memories of its design unit random (``random_init=``) on one seed, and the testbench models keep their four-state start. Five random seeds of every test exposed no flop, so no RTL change was needed. A deliberately unreset ``in_job_q`` of the controller failed the four-state seeds of ``ctl_irq`` and ``ctl_model_irq`` but passed their random seeds, so both starts are kept
+     - Each test starts the registers and memories of its design unit random (``random_init=``) on one seed, and the testbench models keep their four-state start. No flop was exposed by the random starts. A deliberately unreset ``in_job_q`` of the controller failed the four-state seeds of ``ctl_irq`` and ``ctl_model_irq`` but passed their random seeds, so both starts are kept. No test reads the job state right after a reset
+   * - Accumulators cleared through their clears
+     - The ALU and MAC accumulators have no reset of their own. Their registered clears are held during reset, so they are zero from the first cycle after a hard or core reset. Random programs whose first accumulation had no CLR found the missing clear, and ``top_mac_core_reset`` and the random MAC programs now cover it
    * - Reset checks look inside the block
-     - The port-level reset checker and the two new top-level tests take the core reset from ``GLB_CTRL``, DMA_STATUS.BUSY, the DMA page writes and VSEQ_STATUS.BUSY from internal signals rather than from host reads, so they follow those signals' names. The front end's channel reset rule is left to the front end's own checker
-   * - Hard reset in mid-traffic keeps its first run unchecked
-     - ``top_hard_reset`` checks the first-cycle accesses, the reset values and a full second run against the model. Memory contents written by the cut run are discarded, as the specification leaves them undefined
-   * - Mutant table holds 23 of its 30 rows
-     - The remaining rows are drawn for the MAC cluster, the front end and the code generator. The front end is built, and its rows are not drawn yet. Three rows are proved equivalent rather than killed (M005, M012, M013), and none is waived
-   * - Coverage and formal proofs are outside CI
-     - They join CI once every unit runs at the top level. ``make coverage`` and ``make formal`` run today, and the last coverage run hit all 28 cover points of the test plan
-   * - ``top_hard_reset`` does not build in the coverage simulator
-     - Its hook waits on ``@(posedge clk iff ...)`` with function calls in the condition, which the coverage simulator rejects. The main simulator runs it, but its seeds add no coverage data and ``make coverage`` exits with an error until the wait is rewritten
-   * - Two collision rows have no cover point
-     - Controller and host ownership commands in one cycle, and a configuration write beside a running operation, have no cover point yet
-   * - Cover points on unit testbenches
-     - Twelve points are hit by unit tests only: the five trigger unit points and the five front-end points, because no top-level test drives the antenna inputs or arms a trigger, and ``cover_own_back_to_back`` and ``cover_start_with_irq``, which only ``xbar`` and ``ctl_job`` arrange. The 1,000-trigger test would hit the trigger and front-end points at the top level
-   * - Layout covers two units
-     - Only ``mbp_ctl`` and ``mbp_xbar`` have been taken through layout. ``mbp_calu`` has more than 40,000 cells and its lane count is fixed in the package, so it cannot yet be laid out at reduced size. No routed netlist has been checked by equivalence, and the synthesized netlist has not been simulated from unknown state
+     - The port-level reset checker, ``top_hard_reset`` and ``top_dma_abort`` take the core reset, ``DMA_STATUS.BUSY``, the DMA page writes and ``VSEQ_STATUS.BUSY`` from internal signals rather than from host reads, so they follow those signals' names. The front-end buffer-write log of the front-end tests binds to internal names of the channel in the same way
+   * - Hard reset and abort tests check part of their run against the model
+     - ``top_hard_reset`` checks the first-cycle accesses, the reset values and a full second run against the model, and memory written by the cut run is discarded, as the specification leaves it undefined. ``top_dma_abort`` has no model run, because the model does not cover an abort in the middle of a list, so it relies on the program's own checks and on copies of the completed rows
+   * - DMA timing in the job tests comes from the testbench
+     - The reference model does not cover DMA timing, so ``top_job_chain`` takes the DMA_DONE cycles from the testbench's log of AXI write responses. That log is stimulus timing rather than a design output
+   * - MAC model shared by the unit testbench
+     - The MAC datapath testbench (``mac_datapath``) takes its expected values from the same reference model as the top-level tests, and it loads the lane operands itself instead of running the load path. Where the model and the RTL share a reading of the specification, agreement does not prove that reading right. The exact-fraction and ``numpy.fft`` checks of the model are the independent ones
+   * - Transform cycles include the pipeline fill
+     - ``top_mac_fft`` takes 3,669 cycles per 1,024-point transform against 10 x 256 + 1,024 = 3,584 cycles of stage and reorder work. The 85 further cycles are the fill of each operation, mostly 8 cycles at each of the 9 stage boundaries
+   * - Cases not yet tested
+     - An arming write in the cycle its target sample is stored, an index difference of exactly 2^47, a trigger armed again while its start is pending, a disabled channel that is out of reset finishing its samples, the interrupt guard at decimation above 1, the host ``irq_o`` path, log2 SF values outside 2 to 9, and a continued step on a bit-reversed stream left on a bank by another operation
+   * - Use-case 3 reference programs
+     - The bank-parallel figures are measured on 64 lags (256 and 32.9 reads per output), and the staggered-context program correlates each lag over N + 7 chips, so it serves only as a read-count reference. The search itself runs over 1,024 lags in broadcast mode
+   * - No formal proof of the front end
+     - The front end is checked by its bound checker in every simulation (FIFO bounds, no beat in reset, index continuity, writes only into owned banks) and by the tests, but its exactly-once store rule has no proof
+   * - Sequencer file size
+     - ``rtl/vseq/mbp_vseq.sv`` holds 884 lines, past the split that the house style asks for at about 600 lines of logic
