@@ -187,7 +187,10 @@ sub-blocks. A step that carries more is refused in the bank cycle like a step
 on a bank its owner does not hold. The stride and the step's count are both
 decoded when the step is presented, which keeps the refusal off the path to
 the macro enables. The ownership table applies an accepted command two
-cycles after it is made, through a pending-change register per bank.
+cycles after it is made, through a pending-change register per bank. The
+command check reads a one-hot copy of each bank's owner that is registered
+from the table's next state, so a rejection needs only a bank select of
+flop outputs and the command fields.
 
 DMA and host slave
 ==================

@@ -39,33 +39,43 @@ module mbp_xbar_regs
   // ==========================================================================
   // Ownership command check
   // ==========================================================================
-  own_op_e              cmd_op;
-  logic    [BANK_W-1:0] cmd_bank;
-  owner_e               cmd_named;
-  owner_e               cmd_new;
-  owner_e               cmd_current;
-  logic                 cmd_write;
-  logic                 cmd_reject;
-  logic                 cmd_accept;
-  owner_e               cmd_result;
-  logic                 new_valid;
+  // The check reads the owner of each bank as one-hot bits registered from
+  // the table's next state, so the bank select comes straight from flops.
+  localparam int unsigned OWNER_CODES = 2 ** OWN_FIELD_W;
 
-  assign cmd_op      = own_op_e'(regbus.wdata[OWN_CMD_OP_LSB+:2]);
-  assign cmd_bank    = regbus.wdata[OWN_CMD_BANK_LSB+:BANK_W];
-  assign cmd_named   = owner_e'(regbus.wdata[OWN_CMD_NAMED_LSB+:OWN_FIELD_W]);
-  assign cmd_new     = owner_e'(regbus.wdata[OWN_CMD_NEW_LSB+:OWN_FIELD_W]);
-  assign cmd_current = owner_o[cmd_bank];
-  assign cmd_write   = regbus.req && regbus.we && sel_cmd;
-  assign new_valid   = (cmd_new != OWNER_NONE) && (cmd_new <= OWNER_FE);
+  own_op_e                                    cmd_op;
+  logic    [     BANK_W-1:0]                  cmd_bank;
+  owner_e                                     cmd_named;
+  owner_e                                     cmd_new;
+  logic                                       cmd_write;
+  logic                                       cmd_reject;
+  logic                                       cmd_accept;
+  owner_e                                     cmd_result;
+  logic                                       new_valid;
+  logic    [  NUM_BANKS-1:0][OWNER_CODES-1:0] held_q;
+  logic    [OWNER_CODES-1:0]                  held;
+  logic                                       owned;
+  logic                                       named_held;
+  logic                                       new_held;
+
+  assign cmd_op     = own_op_e'(regbus.wdata[OWN_CMD_OP_LSB+:2]);
+  assign cmd_bank   = regbus.wdata[OWN_CMD_BANK_LSB+:BANK_W];
+  assign cmd_named  = owner_e'(regbus.wdata[OWN_CMD_NAMED_LSB+:OWN_FIELD_W]);
+  assign cmd_new    = owner_e'(regbus.wdata[OWN_CMD_NEW_LSB+:OWN_FIELD_W]);
+  assign cmd_write  = regbus.req && regbus.we && sel_cmd;
+  assign new_valid  = (cmd_new != OWNER_NONE) && (cmd_new <= OWNER_FE);
+
+  assign held       = held_q[cmd_bank];
+  assign owned      = !held[OWNER_NONE];
+  assign named_held = (cmd_named != OWNER_NONE) && held[cmd_named];
+  assign new_held   = held[cmd_new];
 
   // NONE holds no bank, so a RELEASE or TRANSFER naming it is rejected
   always_comb begin
     unique case (cmd_op)
-      OWN_CLAIM: cmd_reject = (cmd_current != OWNER_NONE) || !new_valid;
-      OWN_RELEASE: cmd_reject = (cmd_named == OWNER_NONE) || (cmd_named != cmd_current);
-      OWN_TRANSFER:
-      cmd_reject = (cmd_named == OWNER_NONE) || (cmd_named != cmd_current) || !new_valid
-                || (cmd_new == cmd_current);
+      OWN_CLAIM: cmd_reject = owned || !new_valid;
+      OWN_RELEASE: cmd_reject = !named_held;
+      OWN_TRANSFER: cmd_reject = !named_held || !new_valid || new_held;
       default: cmd_reject = 1'b1;
     endcase
     if (pending_o[cmd_bank]) begin
@@ -113,8 +123,10 @@ module mbp_xbar_regs
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
         owner_q[b] <= OWNER_NONE;
+        held_q[b]  <= OWNER_CODES'(1) << OWNER_NONE;
       end else begin
         owner_q[b] <= owner_next;
+        held_q[b]  <= OWNER_CODES'(1) << owner_next;
       end
     end
   end
