@@ -91,6 +91,8 @@ and the step reaches the bank only if its port's owner holds the bank.
      - Every bank holds exactly one owner code, NONE to FE
    * - ``one_change_in_flight``
      - At most one bank has a change in flight
+   * - ``command_rules``
+     - A write to ``XBAR_OWN_CMD`` is answered with an error exactly when the ownership rules reject it against the owner in effect and the change in flight of its bank
    * - ``owner_changes_on_command``
      - A bank's owner changes only two cycles after a command on it was accepted, or to NONE under core reset when the owner is ALU or MAC
    * - ``owner_takes_command``
@@ -113,9 +115,7 @@ Left out
 
 The proof does not cover the sample memory (address generators, SRAMs and
 read data lanes), the bank counters, the register read data and the refusal
-outputs. It takes the accept or reject decision of a command from the
-crossbar and does not prove the checks of CLAIM, RELEASE and TRANSFER. Read
-data is checked in its 8 tag bits only.
+outputs. Read data is checked in its 8 tag bits only.
 
 Vector queue
 ============

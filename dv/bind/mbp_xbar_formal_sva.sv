@@ -72,6 +72,42 @@ module mbp_xbar_formal_sva
   end
 
   // ==========================================================================
+  // Command rules against the table in effect
+  // ==========================================================================
+  own_op_e              rule_op;
+  logic    [BANK_W-1:0] rule_bank;
+  owner_e               rule_named;
+  owner_e               rule_new;
+  owner_e               rule_current;
+  logic                 rule_new_valid;
+  logic                 rule_reject;
+
+  assign rule_op        = own_op_e'(reg_wdata_i[OWN_CMD_OP_LSB+:2]);
+  assign rule_bank      = reg_wdata_i[OWN_CMD_BANK_LSB+:BANK_W];
+  assign rule_named     = owner_e'(reg_wdata_i[OWN_CMD_NAMED_LSB+:OWN_FIELD_W]);
+  assign rule_new       = owner_e'(reg_wdata_i[OWN_CMD_NEW_LSB+:OWN_FIELD_W]);
+  assign rule_current   = owner_i[rule_bank];
+  assign rule_new_valid = (rule_new != OWNER_NONE) && (rule_new <= OWNER_FE);
+
+  always_comb begin
+    case (rule_op)
+      OWN_CLAIM: rule_reject = (rule_current != OWNER_NONE) || !rule_new_valid;
+      OWN_RELEASE: rule_reject = (rule_named == OWNER_NONE) || (rule_named != rule_current);
+      OWN_TRANSFER:
+      rule_reject = (rule_named == OWNER_NONE) || (rule_named != rule_current) ||
+          !rule_new_valid || (rule_new == rule_current);
+      default: rule_reject = 1'b1;
+    endcase
+    rule_reject = rule_reject || pending_i[rule_bank];
+  end
+
+  command_rules :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (reg_req_i && reg_we_i && (reg_addr_i[PAGE_AW-1:0] == XBAR_OWN_CMD)) |->
+      (reg_err_i == rule_reject))
+  else $error("xbar: ownership command answered against the rules");
+
+  // ==========================================================================
   // Ownership table
   // ==========================================================================
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_table
