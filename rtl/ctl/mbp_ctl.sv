@@ -159,6 +159,7 @@ module mbp_ctl
 
   // Memory
   logic                                      mem_valid_q;
+  logic                                      regs_req_q;
   logic     [       XLEN-1:0]                mem_pc_q;
   logic     [       XLEN-1:0]                mem_instr_q;
   logic     [            4:0]                mem_rd_q;
@@ -635,6 +636,18 @@ module mbp_ctl
     end
   end
 
+  // The register bus request has a flop of its own, equal to mem_valid_q and
+  // mem_regs_q, so the decoder's master select leaves the fanout of
+  // mem_valid_q behind.
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      regs_req_q <= 1'b0;
+    end else begin
+      regs_req_q <= ex_ok && !irq_wake && lsu_regs &&
+          (ex_decoded_q.is_load || ex_decoded_q.is_store);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (irq_wake) begin
       mem_pc_q        <= wake_pc_q;
@@ -678,7 +691,7 @@ module mbp_ctl
   // ==========================================================================
   // Memory stage
   // ==========================================================================
-  assign regbus.req = mem_valid_q && mem_regs_q;
+  assign regbus.req = regs_req_q;
   assign regbus.we = mem_store_q;
   assign regbus.host = 1'b0;
   assign regbus.addr = mem_addr_q[REG_AW-1:0];
@@ -686,7 +699,7 @@ module mbp_ctl
 
   // A refused register access traps here, so it is precise. So does a push
   // that a cluster fault in its own cycle kept out of the queue.
-  assign regs_err = mem_valid_q && mem_regs_q && regbus.err;
+  assign regs_err = regs_req_q && regbus.err;
   assign push_dropped = mem_valid_q &&
       ((mem_alu_push_q && alu_vq.dropped) || (mem_mac_push_q && mac_vq.dropped));
   assign mem_trap = mem_valid_q && (mem_exception_q || regs_err || push_dropped);
