@@ -300,8 +300,11 @@ module mbp_vseq
     head_q <= pop ? next_head : stay_head;
   end
 
+  // A refused push still writes the entry at the write pointer. That entry
+  // holds nothing live (in a full queue it is the head, which is read from
+  // head_q), and the start decision is kept out of the entry enables.
   always_ff @(posedge clk_i) begin
-    if (push_ok) queue_q[wr_q] <= vq.instr;
+    if (vq.push) queue_q[wr_q] <= vq.instr;
   end
 
   always_ff @(posedge clk_i) begin
