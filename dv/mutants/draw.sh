@@ -12,6 +12,7 @@ want_kind=${3:-}
 cd "$(dirname "$0")/../.."
 
 table=dv/mutants/mutants.tsv
+dropped=dv/mutants/dropped.tsv
 operators=dv/mutants/operators.txt
 table_limit=30
 kind_limit=15
@@ -55,8 +56,10 @@ classify() {
 # Table state
 rows=$(awk 'NR > 1 && NF' "$table" | wc -l)
 ((rows + count <= table_limit)) || fail "the table holds $rows rows, so $count more would pass $table_limit"
-last_id=$(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
-drawn=$(awk -F'\t' 'NR > 1 { print $3 ":" $4 }' "$table")
+# Rows that left the table keep their numbers and lines, so neither is drawn again
+[[ -f $dropped ]] || fail "missing $dropped"
+last_id=$(awk -F'\t' 'FNR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table" "$dropped")
+drawn=$(awk -F'\t' 'FNR > 1 { print $3 ":" $4 }' "$table" "$dropped")
 declare -A kinds=(
     [control]=$(awk -F'\t' 'NR > 1 && $5 == "control"' "$table" | wc -l)
     [datapath]=$(awk -F'\t' 'NR > 1 && $5 == "datapath"' "$table" | wc -l)
