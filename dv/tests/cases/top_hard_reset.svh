@@ -50,7 +50,7 @@ task automatic hook_running();
   // Bursts in flight under backpressure, the ALU cluster busy and a host
   // read open. VSEQ_STATUS.BUSY is watched inside, because a host read of it
   // would take the read channel.
-  @(posedge clk iff sysmem.outstanding_reads() >= HARD_MIN_BURSTS && alu_busy());
+  do @(posedge clk); while (!((sysmem.outstanding_reads() >= HARD_MIN_BURSTS) && alu_busy()));
   poll_hold = 1'b1;
   aborts = host.abort_count;
   fork
