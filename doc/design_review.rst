@@ -36,12 +36,12 @@ not yet written is marked as such. Every named test runs in ``make test``.
      - A trigger's exact sample is lost to an overrun, so an equality match never fires, and near the 48-bit wrap a future index looks stale.
      - High
      - A trigger fires on the first stored index at or after its own and sets a missed flag when later. Index comparisons are modulo 2^48 over half the range.
-     - evt_directed (an overrun gap across a trigger index, a counter preset near 2^48 - 1). The top-level test waits for the front end, which is not built
+     - evt_directed (an overrun gap across a trigger index, a counter preset near 2^48 - 1), top_job_chain (triggers missed across a front-end overrun, a counter preset at 2^48 - 8192 that wraps)
    * - DR-04
      - A controller interrupt lands in the 9-cycle start window or during a job and shifts every later retire.
      - High
      - Interrupts are held from a job start to the WFI that ends the job. A job start wins over a same-cycle interrupt.
-     - ctl_job (interrupt held by a job, job start and interrupt in one cycle). The 1,000-trigger test waits for the front end, which is not built
+     - ctl_job (interrupt held by a job, job start and interrupt in one cycle), top_job_chain (1,100 on-time jobs with DMA_DONE interrupts taken between them, every start exactly 9 cycles after its sample)
    * - DR-05
      - An accumulation chained over many instructions wraps the 32-bit ALU accumulator silently.
      - Medium
@@ -56,7 +56,7 @@ not yet written is marked as such. Every named test runs in ``make test``.
      - A job that hands a bank to or from the DMA waits on AXI timing.
      - High
      - Programs never wait on the DMA inside a job. A bank taken back from the DMA while its descriptor is incomplete faults the list at that change (see R2-3).
-     - dma_bank_lost, dma_cex_1, top_dma_lists (bank taken from the DMA mid-list). The 1,000-trigger test waits for the front end
+     - dma_bank_lost, dma_cex_1, top_dma_lists (bank taken from the DMA mid-list), top_job_chain (a DMA SAVE loop under AXI backpressure beside the jobs, which never wait on it)
    * - DR-08
      - Six peak searches queued back to back overwrite the single maximum register.
      - Medium
@@ -76,7 +76,7 @@ not yet written is marked as such. Every named test runs in ``make test``.
      - With one bank per front-end channel a cluster holds the live buffer at most 6/7 of the time, and the output FIFO would need hundreds of entries.
      - High
      - Each channel writes two power-of-two segments in a pair of banks alternately. The FIFO covers hand-over cycles only.
-     - Not yet written (front end not built)
+     - top_dfe_fir (the ALU cluster takes each filled segment and hands the bank pair back every segment, every sample stored once at its index, a late hand-back that overruns), dfe_channel
    * - DR-12
      - Release then claim takes 3 to 4 cycles on a single-issue controller.
      - Medium
@@ -96,7 +96,7 @@ not yet written is marked as such. Every named test runs in ``make test``.
      - An interrupt taken between jobs, a few cycles before a trigger sample, runs its handler past the start window, so the job starts late by an amount that depends on AXI backpressure.
      - High
      - The external interrupt is taken only while every armed trigger's index is more than ``EVT_GUARD`` samples ahead of its channel. Handlers must return to WFI within the guard.
-     - evt_directed and evt_random (guard against armed triggers near and far). The top-level test waits for the front end
+     - evt_directed and evt_random (guard against armed triggers near and far), top_job_chain (the DMA_DONE interrupt held by the guard and by fired triggers until their jobs start)
    * - R2-2
      - A cluster fault while the job polls that cluster's retire counter leaves the loop waiting forever, because interrupts are held until the job's WFI.
      - High
