@@ -168,6 +168,12 @@ the place of that cycle's advance.
 Parities on these paths are written as balanced trees, because synthesis
 keeps the order in which an XOR reduction is written.
 
+The landing context's state is picked with its own copies of the landing
+select, one for each LFSR and group of five state bits, and the contexts'
+jump strobes take another. The copies are marked to be kept, because
+synthesis joins equal registers and the joined select would again drive
+every pick gate.
+
 Sample memory and crossbar
 ==========================
 

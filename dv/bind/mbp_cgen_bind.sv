@@ -12,7 +12,9 @@ bind mbp_cgen mbp_cgen_chk u_cgen_chk (
     .write_2_i   (write_2_q),
     .jump_start_i(jump_start),
     .plan_valid_i(u_jump.plan_valid_q),
-    .land_sel_i  (land_sel)
+    .land_sel_i  (land_sel),
+    .pick_a_i    (u_jump.pick_a_q),
+    .pick_b_i    (u_jump.pick_b_q)
 );
 
 bind mbp_cgen_ctx mbp_cgen_ctx_chk u_cgen_ctx_chk (

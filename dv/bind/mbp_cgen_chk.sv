@@ -19,7 +19,9 @@ module mbp_cgen_chk
     input cwrite_t               write_2_i,
     input logic                  jump_start_i,
     input logic                  plan_valid_i,
-    input logic    [NUM_CTX-1:0] land_sel_i
+    input logic    [NUM_CTX-1:0] land_sel_i,
+    input pick_t                 pick_a_i,
+    input pick_t                 pick_b_i
 );
 
   // ==========================================================================
@@ -52,6 +54,11 @@ module mbp_cgen_chk
   jump_lands :
   assert property (@(posedge clk_i) disable iff (!rst_ni) plan_valid_i |=> $onehot(land_sel_i))
   else $error("cgen: jump planned but not landed on one context");
+
+  pick_copies :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pick_a_i == {PICK_GROUPS{land_sel_i}} && pick_b_i == {PICK_GROUPS{land_sel_i}})
+  else $error("cgen: landing picks differ from the landing select");
 
   land_after_plan :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (land_sel_i != '0) |-> $past(

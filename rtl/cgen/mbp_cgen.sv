@@ -124,8 +124,6 @@ module mbp_cgen
   ovsf_t    [NUM_CTX-1:0] counter;
 
   logic     [NUM_CTX-1:0] land_sel;
-  lfsr_t                  land_from_a;
-  lfsr_t                  land_from_b;
   lfsr_t                  land_a;
   lfsr_t                  land_b;
   ovsf_t                  land_chips;
@@ -255,16 +253,6 @@ module mbp_cgen
     end
   end
 
-  // The landing context is one-hot, so its state is picked by one AND-OR
-  always_comb begin
-    land_from_a = '0;
-    land_from_b = '0;
-    for (int unsigned c = 0; c < NUM_CTX; c++) begin
-      land_from_a |= state_a[c] & {LFSR_W{land_sel[c]}};
-      land_from_b |= state_b[c] & {LFSR_W{land_sel[c]}};
-    end
-  end
-
   mbp_cgen_jump u_jump (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -281,8 +269,8 @@ module mbp_cgen
       .advance_i      (code.advance),
       .count_i        (code.count),
       .land_sel_o     (land_sel),
-      .state_a_i      (land_from_a),
-      .state_b_i      (land_from_b),
+      .state_a_i      (state_a),
+      .state_b_i      (state_b),
       .state_a_o      (land_a),
       .state_b_o      (land_b),
       .chips_o        (land_chips)

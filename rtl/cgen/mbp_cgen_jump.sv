@@ -29,8 +29,8 @@ module mbp_cgen_jump
     input  logic                     advance_i,
     input  logic  [STEP_COUNT_W-1:0] count_i,
     output logic  [     NUM_CTX-1:0] land_sel_o,
-    input  lfsr_t                    state_a_i,
-    input  lfsr_t                    state_b_i,
+    input  lfsr_t [     NUM_CTX-1:0] state_a_i,
+    input  lfsr_t [     NUM_CTX-1:0] state_b_i,
     output lfsr_t                    state_a_o,
     output lfsr_t                    state_b_o,
     output ovsf_t                    chips_o
@@ -129,16 +129,29 @@ module mbp_cgen_jump
     return result;
   endfunction
 
+  // Separate copies of the landing select drive the contexts' jump strobes
+  // and the state picks, one per LFSR and group of PICK_BITS state bits. This
+  // keeps the select's fanout out of the path into the landing sums. The
+  // copies carry keep because synthesis otherwise joins equal registers.
+  logic       [NUM_CTX-1:0] land_sel_d;
   logic       [NUM_CTX-1:0] land_sel_q;
+  (* keep *)pick_t                    pick_a_q;
+  (* keep *)pick_t                    pick_b_q;
   ovsf_t                    land_chips_q;
   jump_plan_t               plan_a_q;
   jump_plan_t               plan_b_q;
 
+  assign land_sel_d = plan_valid_q ? (NUM_CTX'(1) << plan_ctx_q) : '0;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       land_sel_q <= '0;
+      pick_a_q   <= '0;
+      pick_b_q   <= '0;
     end else begin
-      land_sel_q <= plan_valid_q ? (NUM_CTX'(1) << plan_ctx_q) : '0;
+      land_sel_q <= land_sel_d;
+      pick_a_q   <= {PICK_GROUPS{land_sel_d}};
+      pick_b_q   <= {PICK_GROUPS{land_sel_d}};
     end
   end
 
@@ -255,12 +268,28 @@ module mbp_cgen_jump
     return plan_in.fib ? land_fibonacci(operand, chips, state) : land_galois(operand, chips, state);
   endfunction
 
-  logic [STEP_COUNT_W-1:0] step_chips;
+  // Landing context's state, one AND-OR per group
+  function automatic lfsr_t pick_state(input pick_t pick, input lfsr_t [NUM_CTX-1:0] states);
+    lfsr_t result;
+    result = '0;
+    for (int b = 0; b < WIDTH; b++) begin
+      for (int c = 0; c < int'(NUM_CTX); c++) begin
+        result[b] = result[b] | (states[c][b] & pick[b/int'(PICK_BITS)][c]);
+      end
+    end
+    return result;
+  endfunction
+
+  logic  [STEP_COUNT_W-1:0] step_chips;
+  lfsr_t                    from_a;
+  lfsr_t                    from_b;
 
   assign step_chips = advance_i ? count_i : '0;
+  assign from_a     = pick_state(pick_a_q, state_a_i);
+  assign from_b     = pick_state(pick_b_q, state_b_i);
   assign land_sel_o = land_sel_q;
-  assign state_a_o  = land(plan_a_q, step_chips, state_a_i);
-  assign state_b_o  = land(plan_b_q, step_chips, state_b_i);
+  assign state_a_o  = land(plan_a_q, step_chips, from_a);
+  assign state_b_o  = land(plan_b_q, step_chips, from_b);
   assign chips_o    = land_chips_q;
 
 endmodule

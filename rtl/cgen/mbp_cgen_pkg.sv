@@ -63,6 +63,11 @@ package mbp_cgen_pkg;
   localparam int unsigned SERIES_W = LFSR_W + CHIPS_PER_STEP - 1;
   typedef logic [SERIES_W-1:0] series_t;
 
+  // Copies of the landing select, one per group of state bits
+  localparam int unsigned PICK_BITS = 5;
+  localparam int unsigned PICK_GROUPS = (LFSR_W + PICK_BITS - 1) / PICK_BITS;
+  typedef logic [PICK_GROUPS-1:0][NUM_CTX-1:0] pick_t;
+
   // Settings of one LFSR that a jump uses, as written before the jump
   typedef struct packed {
     lfsr_t   poly;
