@@ -29,7 +29,8 @@ and in the trigger unit's own checker ``dv/bind/mbp_evt_chk.sv``.
 Every proof file has two tasks. The prove task proves the assertions, and
 the cover task shows that the cases the assertions talk about are reached,
 so that no assumption makes a proof vacuous. The table below gives the
-engine and the run time of each task on the project machine.
+engine and the run time of each task in one ``make formal`` run on the
+project machine, measured while other jobs loaded it.
 
 .. list-table::
    :header-rows: 1
@@ -43,18 +44,18 @@ engine and the run time of each task on the project machine.
    * - ``mbp_xbar.sby``
      - k-induction, depth 6 (yices)
      - Unbounded
-     - 5 s
-     - 3 s
+     - 20 s
+     - 9 s
    * - ``mbp_vseq.sby``
      - Property-directed reachability (abc pdr)
      - Unbounded
-     - 20 s
+     - 27 s
      - 1 s
    * - ``mbp_evt.sby``
      - Property-directed reachability (abc pdr)
      - Unbounded
-     - 8 s
-     - 4 s
+     - 15 s
+     - 15 s
 
 The induction depth of the crossbar proof only sets how far back the step
 looks. The proof holds for traces of any length.

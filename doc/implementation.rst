@@ -78,144 +78,250 @@ from placement on. No multicycle path and no other false path is given.
 Synthesis Results
 =================
 
-The results below were measured by ``make synth`` on the default build as
-listed in ``rtl/mbp.f``. The MAC cluster and the code generator are not
-yet in that list, so the figures cover the controller, the ALU cluster, the
-memory, the crossbar, the DMA, the host slave, the front end, the trigger
-unit and the top level. Area counts cells and macros.
+The figures below were measured by ``make synth`` (default build) and
+``make synth SYNTH_BUILD=min`` (the build with the front end, the code
+generator and the butterfly removed) on the RTL of the last landing, with
+every unit built. Area counts cells and macros. The table below gives the
+whole design.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 25 25
+   :widths: 40 20 20 20
 
    * - Figure
-     - Value
+     - Default build
+     - Minimal build
      - Target
    * - Cells, macros included
-     - 149,600
+     - 329,770
+     - 188,511
      -
    * - Registers (flop bits)
-     - 22,613
+     - 47,590
+     - 28,619
      -
    * - Macros
      - 152
+     - 152
      -
    * - Area
-     - 93,672 um²
+     - 117,895 um²
+     - 98,994 um²
      -
    * - Of which macros
      - 73,613 um²
+     - 73,613 um²
      -
    * - Worst slack, netlist timing
-     - +65.3 ps
+     - -17.2 ps
+     - -108.3 ps
      - 0 ps
    * - Total negative slack, netlist timing
-     - 0 ps
+     - -158.3 ps
+     - -6,302.8 ps
      - 0 ps
    * - Failing endpoints, netlist timing
-     - 0
+     - 10
+     - 113
      - 0
    * - Worst slack, synthesis estimate of the layout
-     - +55 ps
+     - +24 ps
+     - +18 ps
      - 0 ps
 
 Two slack figures are given. The netlist timing uses ideal clocks and wires
 estimated from fan-out, with no buffering or sizing. The synthesis estimate
 adds the buffering and repair that layout will do. Synthesis trades any
 slack beyond its own estimate for area, so the netlist timing of one unit
-moves from run to run when another unit changes. Six runs of the
-controller RTL before the register-load change gave it between +6.8 ps and
--230.7 ps. The layout of a unit is the figure that counts for release.
-The controller's figures after the changes of section Worst Paths are given
-there.
+moves from run to run when another unit changes, by up to some 130 ps on
+the controller's longest paths in the runs of this landing. The layout of a
+unit is the figure that counts for release.
 
 The units are kept as modules of their own in synthesis, so that each can
-be counted. The table below gives their figures from the same run.
+be counted. The table below gives their figures from the same two runs. A
+unit's slack is that of the worst path ending in it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 14 14 10 18 22
+   :widths: 20 12 12 14 12 8 12 10
 
    * - Unit
      - Cells
      - Registers
-     - Macros
      - Area (um²)
-     - Worst slack (ps)
+     - Slack (ps)
+     - Failing
+     - Slack, minimal build (ps)
+     - Failing, minimal build
    * - mbp_ctl
-     - 16,686
-     - 2,456
-     - 24
-     - 31,776.1
-     - 65.3
-   * - mbp_vseq
-     - 6,373
-     - 1,265
+     - 17,054
+     - 2,458
+     - 31,816.0
+     - +22.6
      - 0
-     - 851.3
-     - 153.6
-   * - mbp_vlsu
-     - 4,631
-     - 1,515
+     - -108.3
+     - 73
+   * - mbp_vseq (ALU)
+     - 6,242
+     - 1,271
+     - 842.4
+     - +192.9
      - 0
-     - 704.1
-     - 636.0
+     - +122.8
+     - 0
+   * - mbp_vlsu (ALU)
+     - 6,116
+     - 1,807
+     - 911.7
+     - +338.1
+     - 0
+     - +577.3
+     - 0
    * - mbp_calu
-     - 62,699
+     - 63,341
      - 6,632
+     - 7,978.4
+     - +374.5
      - 0
-     - 7,929.2
-     - 362.4
+     - +373.2
+     - 0
+   * - mbp_mac_cluster
+     - 38
+     - 0
+     - 3.8
+     - none
+     - 0
+     - none
+     - 0
+   * - mbp_vseq (MAC)
+     - 5,660
+     - 1,209
+     - 768.5
+     - +233.9
+     - 0
+     - +243.3
+     - 0
+   * - mbp_vlsu (MAC)
+     - 4,131
+     - 1,258
+     - 614.3
+     - +369.1
+     - 0
+     - +634.9
+     - 0
+   * - mbp_cmac
+     - 26,537
+     - 3,098
+     - 3,623.7
+     - +169.4
+     - 0
+     - +167.5
+     - 0
    * - mbp_mem
-     - 21,803
+     - 21,871
      - 1,112
-     - 128
-     - 46,881.2
-     - 90.7
+     - 46,875.6
+     - -17.2
+     - 10
+     - -40.1
+     - 40
    * - mbp_xbar
-     - 9,113
-     - 1,514
+     - 14,322
+     - 2,385
+     - 2,044.8
+     - +133.1
      - 0
-     - 1,269.5
-     - 151.2
+     - +46.5
+     - 0
    * - mbp_dma
-     - 21,335
+     - 21,417
      - 5,941
+     - 3,141.5
+     - +514.0
      - 0
-     - 3,136.0
-     - 517.5
+     - +517.7
+     - 0
    * - mbp_dma_host
-     - 588
+     - 586
      - 169
+     - 85.6
+     - +1288.2
      - 0
-     - 85.4
-     - 1,348.0
+     - +1352.6
+     - 0
    * - mbp_dma_mbx
-     - 1,065
+     - 1,071
      - 290
+     - 153.3
+     - +1469.3
      - 0
-     - 152.8
-     - 1,250.1
+     - +1320.2
+     - 0
+   * - mbp_dfe
+     - 67,306
+     - 13,368
+     - 9,840.3
+     - +210.6
+     - 0
+     - absent
+     - -
    * - mbp_evt
-     - 4,967
-     - 1,707
+     - 20,914
+     - 2,704
+     - 2,573.9
+     - +421.6
      - 0
-     - 850.5
-     - 688.7
+     - +777.4
+     - 0
    * - mbp_regdec
-     - 229
-     - 6
+     - 279
+     - 9
+     - 32.1
+     - +1827.1
      - 0
-     - 25.1
-     - 1,905.9
+     - +1948.2
+     - 0
    * - mbp_glb
-     - 41
+     - 42
      - 6
+     - 4.7
+     - +1678.0
      - 0
-     - 4.6
-     - 1,792.9
+     - +1775.6
+     - 0
+   * - mbp_cgen
+     - 52,735
+     - 3,873
+     - 6,575.7
+     - +81.7
+     - 0
+     - absent
+     - -
+   * - mbp_top
+     - 108
+     - 0
+     - 8.6
+     - +1339.1
+     - 0
+     - +1424.0
+     - 0
 
-A unit's slack is that of the worst path ending in it.
+The failing paths of the two runs are these:
+
+- In the default build, ``mbp_mem`` misses by 17.2 ps from an address
+  generator's stride register to a macro address (23 levels). The same
+  memory RTL met with +53.2 ps to +176.7 ps in the other runs of this
+  landing.
+- In the minimal build, ``mbp_ctl`` misses by 108.3 ps from the DTCM tile
+  select of a load, forwarded into a branch compare, to the ITCM macro
+  address (39 levels), and ``mbp_mem`` by 40.1 ps from the core reset to a
+  macro enable. The controller path met with +22.6 ps in the default build
+  and with +166.9 ps in the controller's own synthesis run after the
+  changes of section Worst Paths.
+
+The controller path has had two rounds of changes in this landing (section
+Worst Paths) and the memory address path one in an earlier landing. Both
+misses are listed in the known issues with their best figures.
 
 Worst Paths
 ===========
@@ -337,8 +443,13 @@ Misses
 
 The following items are not met or were not run.
 
-- Only the controller and the crossbar were run through layout. The ALU
-  datapath (62,632 cells) is over 40,000 cells and has no parameter that
-  reduces it.
+- The netlist timing of ``make synth`` misses 2.713 ns in ``mbp_mem``
+  (-17.2 ps) in the default build, and in ``mbp_ctl`` (-108.3 ps) and
+  ``mbp_mem`` (-40.1 ps) in the minimal build (section Synthesis Results).
+- Only the controller and the crossbar were run through layout, the
+  crossbar before its sub-block check and its registered ownership command
+  check were added. The ALU datapath (63,341 cells), the front end (67,306
+  cells) and the code generator (52,735 cells) are over 40,000 cells and
+  have no parameter that reduces them.
 - No routed netlist was checked against its RTL by equivalence, and the
   synthesized netlist was not simulated.

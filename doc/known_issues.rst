@@ -18,10 +18,10 @@ found by a test, a probe or by reading the design, each with its reason.
 
    * - Item
      - Reason
-   * - Controller setup at 2.713 ns not met in the full-design netlist timing
-     - ``make synth`` of the default build gives -38.6 ps in ``mbp_ctl`` with 48 failing endpoints, on the path from the memory stage's valid bit through the register decoder and the crossbar's ownership command check back into the trap redirect and the ITCM macro address. Every other unit meets. The register-bus load path (-141.1 ps before) and the multiply path (-11.8 ps) were fixed in two rounds, and a synthesis run of the same controller RTL without the crossbar's sub-block check gave +166.9 ps. Full-design runs of identical RTL move by 50 to 100 ps, because a change in one unit shifts the netlist of another
+   * - Setup at 2.713 ns not met in every full-design synthesis run
+     - ``make synth`` of the default build misses by 17.2 ps in ``mbp_mem`` (10 endpoints, an address generator's stride register to a macro address), and ``make synth SYNTH_BUILD=min`` misses by 108.3 ps in ``mbp_ctl`` (73 endpoints, a DTCM load forwarded into a branch compare to the ITCM macro address) and by 40.1 ps in ``mbp_mem`` (the core reset to a macro enable). Every other unit meets in both builds. Synthesis trades spare slack for area, so a unit's netlist timing moves with changes in other units: the same memory RTL met with +53.2 ps to +176.7 ps and the same controller path with +22.6 ps to +166.9 ps in the other runs of this landing. The controller had two rounds of changes on its paths in this landing (the register-bus load, the multiply, the trap from a rejected register access and the fetch address), and the memory address path one in an earlier landing. The best figures are the ones given here
    * - Layout covers one unit of the finished design
-     - ``make pnr PNR_UNIT=mbp_ctl`` meets at both corners (setup +30.2 ps slow, hold +8.7 ps fast, no router violation). ``mbp_xbar`` was laid out before the sub-block check was added. No other unit has been taken through layout, ``mbp_calu`` and ``mbp_dfe`` exceed 40,000 cells and cannot yet be run at reduced size, no routed netlist has been checked by equivalence, and the synthesized netlist has not been simulated from unknown state
+     - ``make pnr PNR_UNIT=mbp_ctl`` meets at both corners (setup +30.2 ps slow, hold +8.7 ps fast, no router violation) on the controller before its trap path change. ``mbp_xbar`` was laid out before the sub-block check and the registered command check were added. No other unit has been taken through layout, ``mbp_calu`` and ``mbp_dfe`` exceed 40,000 cells and cannot yet be run at reduced size, no routed netlist has been checked by equivalence, and the synthesized netlist has not been simulated from unknown state
    * - ISA reference covers five controller programs
      - Spike runs a second link of each program with the code moved to 0x8000_0000. It checks ``ctl_smoke``, ``ctl_alu``, ``ctl_priv``, ``ctlt_branch`` and ``ctlt_muldiv``. The random programs use AUIPC results as data, so the moved link changes them, and they are still compared with QEMU in user mode. The other controller programs read counters, ``marchid``, the register region or the hardware loop CSRs, whose values are the platform's own, and are checked against the reference model only
    * - Random start state checks only the named modules
@@ -46,3 +46,7 @@ found by a test, a probe or by reading the design, each with its reason.
      - The front end is checked by its bound checker in every simulation (FIFO bounds, no beat in reset, index continuity, writes only into owned banks) and by the tests, but its exactly-once store rule has no proof
    * - Sequencer file size
      - ``rtl/vseq/mbp_vseq.sv`` holds 884 lines, past the split that the house style asks for at about 600 lines of logic
+   * - Two collision rows have no cover point
+     - Controller and host ownership commands in one cycle, and a configuration write beside a running operation, have no cover point
+   * - Some cover points are looser than their names
+     - ``cover_jump_mid_vector`` and ``cover_ctx_write_running`` do not check that the written context is the one being advanced, ``cover_circ_wrap`` sees a wrap between continued steps only, ``cover_trig_at_job_end`` is a start in the cycle the wait resumes, ``cover_fire_at_wfi`` is a fire followed by the wait one cycle later, and the front-end store points look at the port request rather than at an accepted write
