@@ -173,7 +173,7 @@ def main():
     banner = "# " + "=" * 76
     program = [
         banner,
-        f"# {args.name}.S  Random MAC and ALU instructions, seed {args.seed}",
+        f"# {args.name}.S  Random MAC and ALU code, made by gen_top_mac_random.py (seed {args.seed})",
         banner,
         "",
         '#include "top_macros.inc"',

@@ -1,5 +1,5 @@
 # ============================================================================
-# top_mac_random_1.S  Random MAC and ALU instructions, seed 1
+# top_mac_random_1.S  Random MAC and ALU code, made by gen_top_mac_random.py (seed 1)
 # ============================================================================
 
 #include "top_macros.inc"

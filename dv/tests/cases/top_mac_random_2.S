@@ -1,5 +1,5 @@
 # ============================================================================
-# top_mac_random_2.S  Random MAC and ALU instructions, seed 2
+# top_mac_random_2.S  Random MAC and ALU code, made by gen_top_mac_random.py (seed 2)
 # ============================================================================
 
 #include "top_macros.inc"

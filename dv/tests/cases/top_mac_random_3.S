@@ -1,5 +1,5 @@
 # ============================================================================
-# top_mac_random_3.S  Random MAC and ALU instructions, seed 3
+# top_mac_random_3.S  Random MAC and ALU code, made by gen_top_mac_random.py (seed 3)
 # ============================================================================
 
 #include "top_macros.inc"

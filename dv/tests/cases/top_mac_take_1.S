@@ -1,5 +1,5 @@
 # ============================================================================
-# top_mac_take_1.S  Random MAC and ALU instructions, seed 11
+# top_mac_take_1.S  Random MAC and ALU code, made by gen_top_mac_random.py (seed 11)
 # ============================================================================
 
 #include "top_macros.inc"
