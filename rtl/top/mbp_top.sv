@@ -259,19 +259,6 @@ module mbp_top
       .irq_fifo_o (mac_irq_fifo)
   );
 
-  // Ports of units that are not built stay idle
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_idle_port
-    if (!HAS_DFE && ((p == PORT_FE0) || (p == PORT_FE1))) begin : g_tie
-      assign port_bus[p].req   = 1'b0;
-      assign port_bus[p].open  = 1'b0;
-      assign port_bus[p].write = 1'b0;
-      assign port_bus[p].bank  = '0;
-      assign port_bus[p].desc  = '0;
-      assign port_bus[p].count = '0;
-      assign port_bus[p].wdata = '0;
-    end
-  end
-
   // ==========================================================================
   // Code generator
   // ==========================================================================
@@ -447,6 +434,17 @@ module mbp_top
     assign samples.running          = '0;
     assign fe0_irq_overrun          = 1'b0;
     assign fe1_irq_overrun          = 1'b0;
+
+    // Front-end ports stay idle
+    for (genvar p = int'(PORT_FE0); p <= int'(PORT_FE1); p++) begin : g_idle_port
+      assign port_bus[p].req   = 1'b0;
+      assign port_bus[p].open  = 1'b0;
+      assign port_bus[p].write = 1'b0;
+      assign port_bus[p].bank  = '0;
+      assign port_bus[p].desc  = '0;
+      assign port_bus[p].count = '0;
+      assign port_bus[p].wdata = '0;
+    end
   end
 
   // ==========================================================================
