@@ -165,12 +165,12 @@ operation. Both are listed among the known issues.
 Results
 =======
 
-The figures below were measured by ``make coverage TEST_JOBS=6`` on the RTL
-and the test list of commit ``2426aa0``. Of the 197 seeds, 194 passed. Both
-seeds of ``top_mac_refuse`` failed, as listed among the known issues, and
-the testbench of ``top_hard_reset`` did not build in the coverage simulator.
-None of the three was counted. The run took 41 minutes with six jobs on a
-shared machine, most of it in the testbench builds.
+The figures below were measured by ``make coverage COVERAGE_GATE=1`` in a
+run of ``.ci/run`` on a clean clone of the last landing, with eight test
+jobs. All 206 seeds passed and were counted, all 28 cover points were hit
+and the gate was met. The whole run of ``.ci/run`` took 31 minutes. Most of the
+coverage step goes into the testbench builds, because every parameter and
+hook variant of the top-level testbench is a build of its own.
 
 The following table gives the figures per unit after the exclusions.
 
@@ -187,8 +187,8 @@ The following table gives the figures per unit after the exclusions.
      - 365 / 367 (99.5%)
      - 0
    * - cgen
-     - 306 / 306 (100.0%)
-     - 355 / 356 (99.7%)
+     - 312 / 312 (100.0%)
+     - 360 / 361 (99.7%)
      - 0
    * - cmac
      - 841 / 844 (99.6%)
@@ -199,20 +199,20 @@ The following table gives the figures per unit after the exclusions.
      - 4 / 4 (100.0%)
      - 0
    * - ctl
-     - 664 / 664 (100.0%)
-     - 782 / 782 (100.0%)
+     - 669 / 669 (100.0%)
+     - 793 / 793 (100.0%)
      - 24
    * - dfe
-     - 284 / 290 (97.9%)
-     - 288 / 293 (98.3%)
+     - 286 / 289 (99.0%)
+     - 287 / 291 (98.6%)
      - 0
    * - dma
      - 537 / 537 (100.0%)
      - 540 / 540 (100.0%)
      - 3
    * - evt
-     - 220 / 221 (99.5%)
-     - 257 / 259 (99.2%)
+     - 222 / 223 (99.6%)
+     - 259 / 261 (99.2%)
      - 0
    * - mem
      - 84 / 84 (100.0%)
@@ -231,20 +231,18 @@ The following table gives the figures per unit after the exclusions.
      - 510 / 510 (100.0%)
      - 0
    * - xbar
-     - 159 / 159 (100.0%)
-     - 191 / 191 (100.0%)
+     - 184 / 184 (100.0%)
+     - 217 / 223 (97.3%)
      - 0
    * - Total
-     - 4048 / 4058 (99.8%)
-     - 4540 / 4558 (99.6%)
+     - 4,088 / 4,095 (99.8%)
+     - 4,583 / 4,606 (99.5%)
      - 27
 
-The line and branch target is met on both counts, and all 28 cover points
-were hit. The summary was run a second time on the same data with
-``COVERAGE_GATE=1`` and passed. Packages and interfaces hold no coverage
-point. Note that ``make coverage`` itself exits with an error while
-``top_hard_reset`` does not build, because that failure is not a listed
-known issue.
+The largest holes are the saturation at the positive limit of the front
+end's rounding (``mbp_dfe_fir.sv``), a 40-bit accumulator overflow flag
+branch of one MAC lane, the default arm of the twiddle ROM and a default
+arm in ``mbp_evt.sv``. They are reported in ``build/coverage/holes.txt``.
 
 Exclusions
 ==========
@@ -270,8 +268,9 @@ Three areas are excluded, as the following table shows.
 Uncovered code
 ==============
 
-The uncovered lines and branches are listed in the following table with the
-test that would reach them. Line numbers are those of the measured tree.
+The uncovered lines and branches of the run above are listed in the
+following table with the test that would reach them. Line numbers are those
+of the measured tree.
 
 .. list-table::
    :header-rows: 1
@@ -280,16 +279,12 @@ test that would reach them. Line numbers are those of the measured tree.
    * - Location
      - Code
      - Test that would cover it
-   * - ``mbp_dfe_fir.sv`` 356 to 359
+   * - ``mbp_dfe_fir.sv`` 368 to 371
      - Saturation of a filter output part
      - Front-end cases whose filter sums overflow 16 bits in both directions
-   * - ``mbp_dfe_regs.sv`` 122 to 128
-     - Overrun flag and lost index in the front-end registers
-     - A top-level front-end test that forces an overrun and reads the
-       registers
    * - ``mbp_calu.sv`` 70 and 71, ``mbp_cmac_dump.sv`` 74 and 75,
        ``mbp_cmac_lane.sv`` 143 and 144
-     - Saturation of a 16-bit result part
+     - Saturation of a 16-bit result part, taken branch
      - Datapath cases whose results overflow in both directions
    * - ``mbp_cmac_lane.sv`` 84 to 86
      - Accumulator overflow at the most negative high part
@@ -297,10 +292,16 @@ test that would reach them. Line numbers are those of the measured tree.
    * - ``mbp_cmac_twiddle.sv`` 528
      - Default of the twiddle table
      - None, because the 512 entries fill every 9-bit index
-   * - ``mbp_cgen_jump.sv`` 254
+   * - ``mbp_cgen_jump.sv`` 267
      - Hold arm of the jump step function
      - A jump case whose plan has its hold bit set
-   * - ``mbp_evt.sv`` 77 and ``mbp_evt_trig.sv`` 251
+   * - ``mbp_evt.sv`` 77 and ``mbp_evt_trig.sv`` 240
      - Default of the trigger register decode, late counter at its maximum
      - A trigger table access at an unused offset, and a trigger that stays
        late until its counter saturates
+   * - ``mbp_xbar_pkg.sv`` 46 to 56
+     - Early returns of the functions that give a stream's and a step's
+       sub-block allowance
+     - The crossbar tests open streams of odd, even and zero strides and
+       make steps of every count, so why the coverage simulator counts
+       these branches as not taken was not examined

@@ -2,65 +2,86 @@
 
 Marbach-BBP is a programmable complex-SIMD baseband processor subsystem in
 SystemVerilog. A single-issue RV32IM controller runs from its own 64 KiB
-instruction memory and issues vector instructions to cluster queues. The
-vector clusters work on 128 KiB of banked single-port sample memory through
-a statically scheduled crossbar, so the retire cycle of every vector
-instruction follows from the program. A descriptor DMA moves bank rows to
-and from system memory over AXI4, and sixteen sample-indexed triggers start
-controller jobs. The reference flow is ASAP7 at 368.64 MHz on one clock.
+instruction memory and issues vector instructions to an 8-lane ALU cluster
+and a 4-lane MAC cluster. Both clusters work on 128 KiB of banked
+single-port sample memory through a statically scheduled crossbar, so the
+retire cycle of every vector instruction follows from the program. A
+two-antenna decimating front end writes samples into the banks, eight code
+contexts feed the ALU cluster's short multipliers, sixteen sample-indexed
+triggers start controller jobs, and a descriptor DMA moves bank rows to and
+from system memory over AXI4. The reference flow is ASAP7 at 368.64 MHz on
+one clock.
 
 ```
-        AXI4-Lite host                               AXI4 128-bit master
-              |                                              ^
-     +--------v---------+   register bus   +-----------------+--------+
-     | host slave, MBX  |<---------------->| mbp_dma  descriptor DMA  |
-     +--------+---------+        ^         +-----------------+--------+
-              | TCM load         |                           | DMA port
-     +--------v---------+        |         +-----------------v--------+
-     | mbp_ctl  RV32IM  |--------+         |                          |
-     | ITCM 64K DTCM 8K |  custom-0 queue  | mbp_xbar  ownership and  |
-     |                  |------------+     | 9 ports to 8 banks       |
-     +--------^---------+            |     +------^-----------+-------+
-              | job start, irq       |            | A, B, S   |
-     +--------+---------+   +--------v------------+--+  +-----v-------+
-     | mbp_evt triggers |   | ALU cluster            |  | mbp_mem     |
-     | and interrupts   |   | mbp_vseq, mbp_vlsu,    |  | 8 x 16 KiB  |
-     +------------------+   | mbp_calu (8 lanes)     |  | banks       |
-                            +------------------------+  +-------------+
+   AXI4-Lite host          AXI4 128-bit master             antennas 0, 1
+         |                          ^                            |
+ +-------v--------+ register +------+---------+         +--------v-------+
+ | host slave,    |<-------->| mbp_dma        |         | mbp_dfe        |
+ | mailbox        |   bus    | descriptor DMA |         | FIR, counters  |
+ +-------+--------+    ^     +------+---------+         +---+--------+---+
+         | TCM load    |            | DMA        FE0, FE1   |        |
+ +-------v--------+    |     +------v-----------------------v---+    |
+ | mbp_ctl RV32IM |----+     | mbp_xbar  9 ports to 8 banks,    |    |
+ | ITCM, DTCM     |          | bank ownership                   |    |
+ +--+---------^---+          +---^------------^-------------+---+    |
+    | custom  | job start,       | A, B, S    | A, B, S     |        |
+    | -0, -1  | interrupts +-----+------+ +---+--------+ +--v------+ |
+    |         |            | ALU cluster| | MAC cluster| | mbp_mem | |
+    +--------------------->| 8 lanes    | | 4 lanes    | | 8 banks | |
+    |         |            +-----^------+ +---^--------+ +---------+ |
+    +---------|------------------|------------+                      |
+              |            +-----+------+                            |
+    +---------+--------+   | mbp_cgen   |                            |
+    | mbp_evt triggers |   | 8 contexts |                            |
+    | and interrupts   |   +------------+                            |
+    +---------^--------+                                             |
+              +------------------------------------------------------+
+                                stored samples
 ```
 
 ## Status
 
-Every unit in the diagram, the MAC cluster (`mbp_cmac`), the front end
-(`mbp_dfe`) and the code generator (`mbp_cgen`) are built and run together
-in `mbp_top`. The list of known
-issues is in [doc/known_issues.rst](doc/known_issues.rst).
+Every unit in the diagram is built and runs in `mbp_top`: the controller,
+both clusters, the sample memory and crossbar, the DMA with the host slave
+and mailbox, the front end, the code generator and the trigger unit. The
+front end, the code generator and the butterfly mode of the MAC cluster can
+each be left out with a parameter (`HAS_DFE`, `HAS_CGEN`, `HAS_BUTTERFLY`).
+What is missing, limited or missed is listed in
+[doc/known_issues.rst](doc/known_issues.rst). The controller and the
+sample memory miss the clock by up to 108 ps in the netlist timing of some
+full-design synthesis runs, as listed there.
 
-## Features that work
+## Features
 
-- RV32IM with Zicsr in machine mode, five stages with full forwarding, fixed
-  hazard penalties, precise traps, two nested zero-overhead hardware loops,
-  WFI job starts and held interrupts.
+- RV32IM with Zicsr in machine mode, five stages with forwarding, fixed
+  hazard penalties (a register-page load costs 2 cycles before its use),
+  precise traps, two nested zero-overhead hardware loops, WFI job starts
+  and held interrupts.
 - ALU cluster: 4-entry queue, configuration writes in program order, the
   start and element-rate rules, linear, strided, circular and bit-reversed
   streams, correlate with 8 codes per lane in one-stream, two-stream and
-  broadcast modes with chained dumps (lane sum, convergent rounding,
-  saturation), descramble, add and subtract with rotation, maximum,
-  minimum and threshold, saturating accumulators with sticky flags, faults
-  with the fault interrupt.
+  broadcast modes with chained dumps, descramble, add and subtract with
+  rotation, maximum, minimum and threshold, saturating accumulators with
+  sticky flags, and codes from the instruction, a context or both.
+- MAC cluster: 4 lanes of 16 x 16 complex multipliers with 40-bit
+  saturating accumulators and a product shift of 0 to 4, CMAC, CMUL, MAG2,
+  SEARCH with an 8-entry result FIFO, COPY, and radix-2 butterflies with a
+  twiddle ROM for constant-geometry transforms of up to 1,024 points.
 - Code generator: 8 contexts of two 25-bit LFSRs in Galois or Fibonacci
   form combined as Gold codes with I and Q masks, OVSF codes for SF 4 to
-  512, phase loads and phase jumps, 4 chips per context per cycle.
+  512, phase loads and phase jumps that land on a known element, 4 chips
+  per context per cycle.
+- Front end: two channels of a symmetric FIR of up to 64 taps with
+  decimation by 1, 2, 4 or 8, 48-bit sample counters, two-segment buffers
+  written under bank ownership, and overrun detection with the first lost
+  index.
 - Sample memory of 8 banks with one address generator each, and a crossbar
-  with the two-cycle ownership hand-over and the drain of old reads.
+  with the two-cycle ownership hand-over, the drain of old reads and the
+  refusal of steps that would meet in one sub-block.
 - Descriptor DMA with 8 bursts in flight, 4 KiB splitting, error and abort
-  handling and the ownership fault.
-- AXI4-Lite host slave with the TCM windows, the register pages and the
-  mailbox, and the trigger unit with the interrupt controller.
-- Two-channel front end: a symmetric FIR of up to 64 taps with decimation
-  by 1, 2, 4 or 8 per channel, 48-bit sample counters, segment buffers
-  written through the FE crossbar ports under bank ownership, and overrun
-  detection with the first lost index.
+  handling and the ownership fault, an AXI4-Lite host slave with the TCM
+  windows and the mailbox, and 16 sample-indexed triggers that start jobs
+  exactly 9 cycles after their sample is stored.
 
 ## Documents
 
@@ -71,8 +92,12 @@ issues is in [doc/known_issues.rst](doc/known_issues.rst).
   tests that cover them.
 - [doc/ownership_model.rst](doc/ownership_model.rst): the Murphi models of
   the bank ownership protocol.
+- [doc/formal.rst](doc/formal.rst) and [doc/coverage.rst](doc/coverage.rst):
+  the formal proofs, the coverage measurement and the test plan's cover
+  points.
 - [doc/implementation.rst](doc/implementation.rst): synthesis and layout.
-- [doc/known_issues.rst](doc/known_issues.rst): what is missing or failing.
+- [doc/known_issues.rst](doc/known_issues.rst): what is missing, limited or
+  failing.
 - [sw/include/mbp_regs.h](sw/include/mbp_regs.h): the register header for
   the host and the controller.
 
@@ -85,35 +110,41 @@ make test
 ```
 
 which runs every test of `dv/tests/list.txt` on fixed seeds in the
-simulator, with assertions on. `make lint` and `make elab` check both
-shipped builds, `make mutants` runs the mutant table for the units that
-have joined it, `make model` runs the ownership models, and `make synth`
+simulator, with assertions on. Every unit and top-level test starts the
+design's registers random on one of its seeds. `make lint` and `make elab`
+check both shipped builds, `make mutants` runs the mutant table, `make
+formal` runs the proofs, `make coverage` measures line, branch and cover
+point coverage, `make model` runs the ownership models, and `make synth`
 and `make pnr` run synthesis and the layout flow. `.ci/run` installs what
-the flow needs and runs `make lint test elab mutants`. The tools that run
-each step, and their versions, are listed in [tools/README.rst](tools/README.rst).
+the flow needs and runs `make lint test elab mutants formal coverage` with
+the coverage gate on. The tools that run each step, and their versions,
+are listed in [tools/README.rst](tools/README.rst).
 
 Scalar programs are compared with Spike through a second link of each
 program at 0x8000_0000, and the random programs, whose data depends on the
 PC, with QEMU in user mode, for the reasons given in tools/README.rst.
-Every unit and top-level test starts the design's registers random on one
-of its seeds.
 
 ## Measured results
 
-The table below gives the figures measured so far, each with the target
-that measured it.
+The table below gives the figures measured on the last landing, each with
+the target that measured it.
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Tests | 129 runs pass (64 of them from random registers), 2 runs of the listed known issue `top_axil_regs` fail | `make test` |
+| Tests | 206 runs pass (109 of them from random registers), none fail | `make test` |
 | Retire-cycle and commit-cycle mismatches in the top-level tests | 0 | `make test` |
-| Mutants | 23 rows: 20 killed, 3 proved equivalent, none waived | `make mutants` |
-| Ownership models | no error, 551,808 and 12,808 states | `make model` |
-| Formal proofs (crossbar ownership, queue order, job starts) | all proved unbounded | `make formal` |
-| Line and branch coverage of the RTL, before the last ALU cluster timing change | 99.3% and 99.1% | `make coverage` |
-| Worst slack at 2.713 ns, netlist timing | +26.4 ps in the controller, every unit met (front end +182.7 ps). The controller has missed by up to 60.3 ps in other runs of the same RTL | `make synth` |
-| Layout setup slack, slow corner | crossbar +78.6 ps, controller -91.4 ps | `make pnr` |
-| DMA throughput without backpressure | 1 row per cycle (1,024 rows in 1,038 cycles) | `make test` (dma_throughput) |
+| Jobs started on time (use case 1) | 1,100 of 1,100 due on time start exactly 9 cycles after their sample (jitter 0), beside a DMA under AXI backpressure. 0 mismatches in 121,249 commits, 2,200 vector retires and 87,898 buffer writes | `make test` (`top_job_chain`) |
+| Despread and combining (use case 2) | bit-exact, ALU cluster busy in 99.3% of the despreading phase (target 90%), worst combined-symbol error 6.37 LSB against the stated bound of 36.9 to 53.0 LSB | `make test` (`top_uc2_rake`, `top_uc2_rake_2`) |
+| Multipath search (use case 3) | 4.98 bank reads per output in broadcast mode against 256 for a bank-parallel correlation over each lag's window (ratio 0.0195, target at most 0.125), 32.9 with 8 staggered contexts (ratio 0.152). Every peak equals numpy's argmax | `make test` (`top_uc3_search`) |
+| 1024-point transform (use case 4) | minimum SQNR 58.5 dB over 16 transforms at -6 dBFS (target 55 dB), 3,669 cycles per transform against 3,584 cycles of stage and reorder work | `make test` (`top_mac_fft`) |
+| Front end (use case 5) | bit-exact, at most 0.5 LSB from scipy.signal.lfilter for unsaturated outputs at decimation 1, 2, 4 and 8, every sample stored once at its index | `make test` (`top_dfe_fir`) |
+| Mutants | 30 rows: 25 killed, 5 proved equivalent, none waived | `make mutants` |
+| Formal proofs (crossbar ownership and commands, queue order, job starts) | all proved unbounded | `make formal` |
+| Ownership models | no error, 551,808 and 12,808 states (models unchanged since their run) | `make model` |
+| Line and branch coverage of the RTL, test plan cover points | 99.8% of lines, 99.5% of branches (target 90%), 28 of 28 cover points hit | `make coverage` |
+| Worst slack at 2.713 ns, netlist timing | default build -17.2 ps (`mbp_mem`), minimal build -108.3 ps (`mbp_ctl`), every other unit met. Other runs of this landing met in both units | `make synth` |
+| Layout of the controller, slow and fast corners | setup +30.2 ps, hold +8.7 ps, no router violation | `make pnr PNR_UNIT=mbp_ctl` |
+| DMA throughput without backpressure | 1 row per cycle (1,024 rows in 1,038 cycles) | `make test` (`dma_throughput`) |
 
-The timing figures miss the 368.64 MHz target in the controller, as listed
-in the known issues.
+The timing figures miss the 368.64 MHz target in some synthesis runs, as
+listed in the known issues.
