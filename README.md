@@ -143,7 +143,7 @@ the target that measured it.
 | Ownership models | no error, 551,808 and 12,808 states (models unchanged since their run) | `make model` |
 | Line and branch coverage of the RTL, test plan cover points | 99.8% of lines, 99.5% of branches (target 90%), 28 of 28 cover points hit | `make coverage` |
 | Worst slack at 2.713 ns, netlist timing | default build -17.2 ps (`mbp_mem`), minimal build -108.3 ps (`mbp_ctl`), every other unit met. Other runs of this landing met in both units | `make synth` |
-| Layout of the controller, slow and fast corners | setup +30.2 ps, hold +8.7 ps, no router violation | `make pnr PNR_UNIT=mbp_ctl` |
+| Layout of the controller, slow and fast corners, before its last trap-path change | setup +30.2 ps, hold +8.7 ps, no router violation | `make pnr PNR_UNIT=mbp_ctl` |
 | DMA throughput without backpressure | 1 row per cycle (1,024 rows in 1,038 cycles) | `make test` (`dma_throughput`) |
 
 The timing figures miss the 368.64 MHz target in some synthesis runs, as
