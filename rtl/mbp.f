@@ -58,7 +58,6 @@ rtl/dma/mbp_dma_regs.sv
 rtl/dma/mbp_dma_wr.sv
 rtl/dfe/mbp_dfe.sv
 rtl/dfe/mbp_dfe_chan.sv
-rtl/dfe/mbp_dfe_fifo.sv
 rtl/dfe/mbp_dfe_fir.sv
 rtl/dfe/mbp_dfe_regs.sv
 rtl/evt/mbp_evt.sv

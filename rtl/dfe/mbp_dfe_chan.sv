@@ -70,7 +70,7 @@ module mbp_dfe_chan
   assign in_entry.completes = phase_q == '0;
   assign in_entry.data      = tdata_i;
 
-  mbp_dfe_fifo #(
+  mbp_dma_fifo #(
       .WIDTH($bits(dfe_in_t)),
       .DEPTH(IN_DEPTH)
   ) u_in_fifo (
@@ -214,7 +214,7 @@ module mbp_dfe_chan
   assign out_pop = present && !out_empty;
   assign out_push = !clear && fir_valid && !out_full && !(present && out_empty);
 
-  mbp_dfe_fifo #(
+  mbp_dma_fifo #(
       .WIDTH($bits(dfe_out_t)),
       .DEPTH(OUT_DEPTH)
   ) u_out_fifo (

@@ -3,7 +3,7 @@ rtl/pkg/mbp_pkg.sv
 rtl/dfe/mbp_dfe_pkg.sv
 rtl/if/mbp_bank_if.sv
 rtl/if/mbp_own_if.sv
-rtl/dfe/mbp_dfe_fifo.sv
+rtl/dma/mbp_dma_fifo.sv
 rtl/dfe/mbp_dfe_fir.sv
 rtl/dfe/mbp_dfe_chan.sv
 dv/tb/mbp_tb_pkg.sv
