@@ -166,7 +166,7 @@ Results
 =======
 
 The figures below were measured by ``make coverage COVERAGE_GATE=1`` in a
-run of ``.ci/run`` on a clean clone of the last landing, with eight test
+run of ``.ci/run`` on a clean clone of commit ``2ef6bb2``, with eight test
 jobs. All 206 seeds passed and were counted, all 28 cover points were hit
 and the gate was met. The whole run of ``.ci/run`` took 31 minutes. Most of the
 coverage step goes into the testbench builds, because every parameter and

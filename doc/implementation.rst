@@ -80,9 +80,11 @@ Synthesis Results
 
 The figures below were measured by ``make synth`` (default build) and
 ``make synth SYNTH_BUILD=min`` (the build with the front end, the code
-generator and the butterfly removed) on the RTL of the last landing, with
-every unit built. Area counts cells and macros. The table below gives the
-whole design.
+generator and the butterfly removed) on the RTL of commit ``2ef6bb2``, with
+every unit built. Two later changes, the front-end port tie-off of the
+build without the front end and the front end's use of the DMA's FIFO
+module, were not synthesized again. Area counts cells and macros. The table
+below gives the whole design.
 
 .. list-table::
    :header-rows: 1
