@@ -126,7 +126,7 @@ PC, with QEMU in user mode, for the reasons given in tools/README.rst.
 
 ## Measured results
 
-The table below gives the figures measured on the last landing, each with
+The table below gives the figures measured in this landing (synthesis and coverage on commit 2ef6bb2), each with
 the target that measured it.
 
 | Figure | Result | Measured by |
