@@ -48,6 +48,7 @@ COVSIM_RUN         := {build}/obj/sim +verilator+seed+{seed} {random_init} {plus
 COVSIM_PARAM       := -G{name}={value}
 COVSIM_DEFINE      := +define+{define}
 COVSIM_RANDOM_INIT := +verilator+rand+reset+2
+COVSIM_TIDY        := find {build}/obj -type f ! -name sim -delete
 
 # Coverage build and run of the coverage simulator. Each seed writes its own
 # data file, because the default name would be shared by parallel runs.
