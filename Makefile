@@ -33,6 +33,7 @@ TEST_KNOWN := dv/tests/known_fail.txt
 TEST_SEEDS ?= 1
 TEST_JOBS  ?= $(shell nproc 2>/dev/null || echo 2)
 TESTS      ?=
+PRUNE      ?= 0
 
 MUTANT_TABLE  := dv/mutants/mutants.tsv
 MUTANT_JOINED := dv/mutants/joined.txt
@@ -120,7 +121,7 @@ endif
 
 RUN_TESTS = cd $(ROOT) && $(PYTHON) scripts/run_tests.py --list $(TEST_LIST) --known $(TEST_KNOWN) \
                 --build-dir $(BUILD_DIR)/$@ --seeds "$(TEST_SEEDS)" --jobs $(TEST_JOBS) --only "$(TESTS)" \
-                --results $(BUILD_DIR)/$@/results.json
+                --results $(BUILD_DIR)/$@/results.json $(if $(filter 1,$(PRUNE)),--prune-builds)
 
 export RISCV_PREFIX PROGRAM_FLAGS
 
@@ -135,6 +136,7 @@ test-verilator: export TEST_SIM_RUN         = $(COVSIM_RUN)
 test-verilator: export TEST_SIM_PARAM       = $(COVSIM_PARAM)
 test-verilator: export TEST_SIM_DEFINE      = $(COVSIM_DEFINE)
 test-verilator: export TEST_SIM_RANDOM_INIT = $(COVSIM_RANDOM_INIT)
+test-verilator: export TEST_SIM_TIDY        = $(COVSIM_TIDY)
 
 test-sim test-verilator:
 	@mkdir -p $(BUILD_DIR)/$@
@@ -149,6 +151,7 @@ coverage: export TEST_SIM_RUN         = $(COVERAGE_RUN)
 coverage: export TEST_SIM_PARAM       = $(COVSIM_PARAM)
 coverage: export TEST_SIM_DEFINE      = $(COVSIM_DEFINE)
 coverage: export TEST_SIM_RANDOM_INIT = $(COVSIM_RANDOM_INIT)
+coverage: export TEST_SIM_TIDY        = $(COVSIM_TIDY)
 
 # Data files of an earlier run are removed so that a seed which stops writing
 # one is caught. The summary runs even after a failed test and the target then

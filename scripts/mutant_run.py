@@ -91,6 +91,7 @@ def run_test(root, test, test_list, build_dir):
         str(build_dir),
         "--results",
         str(results),
+        "--prune-builds",
     ]
     with open(build_dir.parent / f"{build_dir.name}.log", "w", encoding="utf-8") as log:
         subprocess.run(command, cwd=root, stdout=log, stderr=subprocess.STDOUT, check=False)
@@ -188,7 +189,9 @@ def main():
             note = apply(row, tree)
         except LookupError as error:
             return (row, "line gone", str(error))
-        return (row, *check_mutant(root, row, tree, folder, args.list, note))
+        outcome = check_mutant(root, row, tree, folder, args.list, note)
+        shutil.rmtree(tree)
+        return (row, *outcome)
 
     # Rows run side by side, each in its own copy, and print in table order
     with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:

@@ -137,6 +137,7 @@ class Simulator:
         self.param = os.environ.get("TEST_SIM_PARAM", "")
         self.define = os.environ.get("TEST_SIM_DEFINE", "")
         self.random_init = os.environ.get("TEST_SIM_RANDOM_INIT", "")
+        self.tidy = os.environ.get("TEST_SIM_TIDY", "")
         if not self.run or not self.param or not self.define:
             raise ListError("the simulator is not configured (TEST_SIM_RUN, TEST_SIM_PARAM, TEST_SIM_DEFINE); run the tests through make")
 
@@ -273,6 +274,13 @@ class Runner:
                     outcome = (folder, scalars, lists, ("timeout", f"build: {reason}", log))
                 elif code != 0:
                     outcome = (folder, scalars, lists, ("build-error", f"the build exited {code}", log))
+                elif self.simulator.tidy:
+                    # Intermediate files of a build are removed, because a run
+                    # of every build variant would otherwise fill a small disk
+                    tidy_log = folder / "tidy.log"
+                    code, reason = execute(expand(self.simulator.tidy, scalars, lists), self.root, tidy_log, BUILD_TIMEOUT)
+                    if code != 0:
+                        outcome = (folder, scalars, lists, ("build-error", f"the tidy step exited {code}", tidy_log))
             self.builds[key] = outcome
             return outcome
 
@@ -403,6 +411,16 @@ def seed_text(result):
     return "" if result["seed"] is None else f" seed {result['seed']}"
 
 
+def prune(folder):
+    """Delete every file but the logs under a build folder."""
+    for path in sorted(folder.rglob("*"), reverse=True):
+        if path.is_dir():
+            if not any(path.iterdir()):
+                path.rmdir()
+        elif path.suffix != ".log":
+            path.unlink()
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run the tests of a test list on the simulator.")
     parser.add_argument("--list", required=True, type=Path)
@@ -414,6 +432,7 @@ def main():
     parser.add_argument("--seeds", default="1", help="seeds of tests that name none")
     parser.add_argument("--timeout", type=float, default=600.0, help="seconds a run")
     parser.add_argument("--results", type=Path, default=None, help="JSON file of the results")
+    parser.add_argument("--prune-builds", action="store_true", help="keep only the logs of the builds at the end")
     args = parser.parse_args()
     args.root = args.root.resolve()
     args.build_dir = args.build_dir.resolve()
@@ -447,6 +466,9 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
         for future in [pool.submit(runner.run_test, test) for test in tests]:
             future.result()
+
+    if args.prune_builds:
+        prune(args.build_dir / "_build")
 
     results = sorted(runner.results, key=lambda result: (result["test"], result["seed"] or 0))
     if args.results:
