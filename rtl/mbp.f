@@ -31,6 +31,10 @@ rtl/ctl/mbp_ctl_mul.sv
 rtl/ctl/mbp_ctl_regfile.sv
 rtl/ctl/mbp_ctl_tcm.sv
 rtl/vseq/mbp_vseq.sv
+rtl/vseq/mbp_vseq_calendar.sv
+rtl/vseq/mbp_vseq_decode.sv
+rtl/vseq/mbp_vseq_regs.sv
+rtl/vseq/mbp_vseq_step.sv
 rtl/vlsu/mbp_vlsu.sv
 rtl/calu/mbp_alu_cluster.sv
 rtl/calu/mbp_calu.sv

@@ -14,6 +14,6 @@ bind mbp_vseq mbp_vseq_formal_sva u_vseq_formal_sva (
     .push_ok_i   (push_ok),
     .pop_i       (pop),
     .refused_i   (refused_i),
-    .faulted_i   (faulted_q),
+    .faulted_i   (faulted),
     .fault_now_i (fault_now)
 );

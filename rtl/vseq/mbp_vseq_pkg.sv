@@ -80,6 +80,37 @@ package mbp_vseq_pkg;
   } vstore_t;
 
   // ==========================================================================
+  // Sequencer configuration and head decode
+  // ==========================================================================
+  typedef struct packed {
+    logic [XLEN-1:0]  desc_a0;
+    logic [XLEN-1:0]  desc_a1;
+    logic [XLEN-1:0]  desc_b0;
+    logic [XLEN-1:0]  desc_b1;
+    logic [XLEN-1:0]  desc_s0;
+    logic [XLEN-1:0]  desc_s1;
+    logic [XLEN-1:0]  post;
+    logic [XLEN-1:0]  code;
+    logic [CTX_W-1:0] ctx_base;
+  } vcfg_t;
+
+  // Operation decoded one cycle ahead of its start
+  typedef struct packed {
+    logic               is_cfg;
+    logic               bcast;
+    logic               elem;
+    logic               use_b;
+    logic               use_s;
+    logic               dumps;
+    logic               cfg_err;
+    logic [1:0]         log_e;
+    logic [2:0]         log_k;
+    logic [1:0]         log_c;
+    logic [COUNT_W-1:0] first_store;
+    logic [COUNT_W-1:0] dump_len;
+  } vinfo_t;
+
+  // ==========================================================================
   // Helpers
   // ==========================================================================
 

@@ -18,7 +18,7 @@ localparam int unsigned HARD_RESET_CYCLES = 16;
 localparam int unsigned HARD_MIN_BURSTS = 2;
 
 function automatic bit alu_busy();
-  return dut.u_alu.u_vseq.status_word[1];
+  return dut.u_alu.u_vseq.u_regs.status_word[1];
 endfunction
 
 task automatic hook_configure();

@@ -5,6 +5,10 @@ rtl/if/mbp_bank_if.sv
 rtl/if/mbp_code_if.sv
 rtl/if/mbp_regbus_if.sv
 rtl/vseq/mbp_vseq.sv
+rtl/vseq/mbp_vseq_calendar.sv
+rtl/vseq/mbp_vseq_decode.sv
+rtl/vseq/mbp_vseq_regs.sv
+rtl/vseq/mbp_vseq_step.sv
 rtl/vlsu/mbp_vlsu.sv
 rtl/calu/mbp_calu.sv
 rtl/calu/mbp_alu_cluster.sv
