@@ -996,7 +996,10 @@ cycle.
      - Fetch continues in sequence
    * - DTCM load followed by a dependent instruction
      - 1
-     - The dependent instruction is in execute 2 cycles after the load
+     - The dependent instruction is in execute 2 cycles after the load. A branch or JALR is the exception below
+   * - DTCM load followed by a dependent branch or JALR
+     - 2
+     - The branch or JALR is in execute 3 cycles after the load, so one instruction between them leaves 1 cycle
    * - Register load followed by a dependent instruction
      - 2
      - The read data is not forwarded. The dependent instruction is in execute 3 cycles after the load, so one instruction between them leaves 1 cycle
@@ -1051,8 +1054,9 @@ The rules below complete the controller's timing and behaviour.
   MAC product shift and the faulted check.
 * A register load holds its dependent instruction in decode while the load
   is in execute and in the memory stage, and execute holds a bubble in those
-  cycles. A younger instruction that writes the same register between them
-  hides the load, and the dependent instruction then waits only for that
+  cycles. A DTCM load holds a dependent branch or JALR in the same way. A
+  younger instruction that writes the same register between them hides the
+  load, and the dependent instruction then waits only for that
   instruction. Store data and store addresses, vector operands, branch and
   JALR operands, CSR sources and multiply and divide operands all count as
   uses. The penalty follows program order across a hardware loop redirect,

@@ -26,6 +26,11 @@ module mbp_ctl_chk
     input logic            ex_valid_i,
     input logic [XLEN-1:0] ex_pc_i,
     input logic            ex_redirect_i,
+    input logic            ex_hold_i,
+    input logic            wfi_enter_i,
+    input logic            hold_full_i,
+    input logic            redirect_full_i,
+    input logic            wfi_full_i,
     input logic            mem_valid_i,
     input logic            mem_exception_i,
     input logic            mem_trap_i,
@@ -50,6 +55,9 @@ module mbp_ctl_chk
     input logic [XLEN-1:0] wb_data_i,
     input logic [XLEN-1:0] rs1_value_i,
     input logic [XLEN-1:0] rs2_value_i,
+    input logic            ex_jump_i,
+    input logic [XLEN-1:0] jump_rs1_i,
+    input logic [XLEN-1:0] jump_rs2_i,
     input logic [XLEN-1:0] mul_a_i,
     input logic [XLEN-1:0] mul_b_i,
     input logic            ex_shift_i,
@@ -130,6 +138,17 @@ module mbp_ctl_chk
       redirect_pc_i, 3
   )));
 
+  // Hold, redirect and WFI leave out the checks that cannot fail for their
+  // instructions, and must still agree with the decisions made after all of them
+  a_hold_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i |-> ex_hold_i === hold_full_i);
+
+  a_redirect_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i |-> ex_redirect_i === redirect_full_i);
+
+  a_wfi_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i |-> wfi_enter_i === wfi_full_i);
+
   a_trap_flushes_ex :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mem_trap_i |=> !mem_valid_i || mem_exception_i);
 
@@ -200,6 +219,12 @@ module mbp_ctl_chk
   a_register_load_unused :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ex_valid_i && !mem_trap_i |-> !(ex_uses_rs1_i && rs1_regs_load) && !(ex_uses_rs2_i && rs2_regs_load));
+
+  // A branch or JALR waits until its load data comes from the register file
+  a_jump_operands :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex_valid_i && ex_jump_i |->
+      (!ex_uses_rs1_i || jump_rs1_i === rs1_value_i) && (!ex_uses_rs2_i || jump_rs2_i === rs2_value_i));
 
   a_forward_mul :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -46,7 +46,7 @@ module mbp_ctl
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [       XLEN-1:0]                redirect_pc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      fetch_flush;
+  logic                                      fetch_stall;
   logic                                      itcm_req;
   logic     [   ITCM_WAW-1:0]                itcm_addr;
   logic     [       XLEN-1:0]                itcm_rdata;
@@ -71,7 +71,9 @@ module mbp_ctl
   decoded_t                                  id_decoded;
   logic     [       XLEN-1:0]                id_rs1;
   logic     [       XLEN-1:0]                id_rs2;
+  logic                                      id_jump;
   logic                                      ex_late;
+  logic                                      mem_load;
   logic                                      mem_late;
   logic                                      load_use;
   logic                                      id_hold;
@@ -105,6 +107,7 @@ module mbp_ctl
   logic     [    SHAMT_W-1:0]                shift_amount;
   logic     [            1:0][     XLEN-1:0] ex_operand;
   logic     [            1:0][     XLEN-1:0] operand;
+  logic     [            1:0][     XLEN-1:0] jump_operand;
   logic     [       XLEN-1:0]                rs1_value;
   logic     [       XLEN-1:0]                rs2_value;
   logic     [       XLEN-1:0]                alu_a;
@@ -112,6 +115,7 @@ module mbp_ctl
   logic     [       XLEN-1:0]                alu_result;
   logic                                      branch_taken;
   logic     [       XLEN-1:0]                ex_addr;
+  logic     [       XLEN-1:0]                jalr_sum;
   logic     [       XLEN-1:0]                jump_target;
   logic                                      jump;
   logic     [       XLEN-1:0]                ex_result;
@@ -142,6 +146,10 @@ module mbp_ctl
   logic                                      irq_due;
   logic     [       XLEN-1:0]                irq_cause;
   logic                                      irq_take;
+  logic                                      ex_request;
+  logic                                      hold_request;
+  logic                                      jump_request;
+  logic                                      wfi_request;
   logic                                      ex_hold;
   logic                                      ex_leave;
   logic                                      ex_ok;
@@ -229,19 +237,22 @@ module mbp_ctl
   assign early_redirect = ex_redirect || job_take || boot_q;
   assign redirect = mem_trap || early_redirect;
   assign redirect_pc = mem_trap ? mtvec : early_redirect_pc;
-  assign fetch_flush = wfi_enter;
+
+  // Fetch puts the trap in MEM ahead of everything else, so the requests from
+  // ID and EX that it sees leave the trap out
+  assign fetch_stall = id_valid_q && (hold_request || load_use);
 
   mbp_ctl_fetch u_fetch (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .jump_i         (ex_redirect),
+      .jump_i         (jump_request),
       .jump_pc_i      (ex_redirect_pc),
       .trap_i         (mem_trap),
       .trap_pc_i      (mtvec),
       .redirect_i     (job_take || boot_q),
       .redirect_pc_i  (start_pc),
-      .stall_i        (id_hold),
-      .flush_i        (fetch_flush),
+      .stall_i        (fetch_stall),
+      .flush_i        (wfi_request),
       .itcm_req_o     (itcm_req),
       .itcm_addr_o    (itcm_addr),
       .if_valid_o     (if_valid),
@@ -314,10 +325,15 @@ module mbp_ctl
   // Load and multiply results reach EX one cycle late. Register-bus data
   // reaches EX only through the register file, so a register load also
   // holds its user while in MEM, unless the instruction in EX writes the
-  // same register.
+  // same register. A branch or JALR waits for a DTCM load in MEM in the
+  // same way. It then reads the load through the register file, because
+  // DTCM data forwarded into the compare and the next fetch address does
+  // not fit in one cycle.
+  assign id_jump = id_decoded.is_branch || id_decoded.is_jalr;
   assign ex_late = ex_valid_q && (ex_decoded_q.is_load || ex_decoded_q.is_mul) && ex_decoded_q.writes_rd;
-  assign mem_late = mem_valid_q && mem_load_q && mem_regs_q && mem_we_q &&
+  assign mem_load = mem_valid_q && mem_load_q && mem_we_q &&
       !(ex_valid_q && ex_decoded_q.writes_rd && ex_decoded_q.rd == mem_rd_q);
+  assign mem_late = mem_load && (mem_regs_q || id_jump);
 
   assign load_use = id_valid_q &&
       ((ex_late && ((id_decoded.uses_rs1 && id_decoded.rs1 == ex_decoded_q.rd) ||
@@ -405,9 +421,10 @@ module mbp_ctl
       end
     end
 
-    assign operand[s] = ({XLEN{fwd_q[s][FWD_NONE]}} & ex_operand[s]) |
-        ({XLEN{fwd_q[s][FWD_MEM]}} & mem_result_q) | ({XLEN{fwd_q[s][FWD_RESULT]}} & wb_result_q) |
-        ({XLEN{fwd_q[s][FWD_LOAD]}} & wb_load_data);
+    // Branches and JALR never take the load input
+    assign jump_operand[s] = ({XLEN{fwd_q[s][FWD_NONE]}} & ex_operand[s]) |
+        ({XLEN{fwd_q[s][FWD_MEM]}} & mem_result_q) | ({XLEN{fwd_q[s][FWD_RESULT]}} & wb_result_q);
+    assign operand[s] = jump_operand[s] | ({XLEN{fwd_q[s][FWD_LOAD]}} & wb_load_data);
     assign mul_operand[s] = ({XLEN{fwd_mul_q[s][FWD_NONE]}} & ex_operand[s]) |
         ({XLEN{fwd_mul_q[s][FWD_MEM]}} & mem_result_q) |
         ({XLEN{fwd_mul_q[s][FWD_RESULT]}} & wb_result_q) |
@@ -445,13 +462,16 @@ module mbp_ctl
       .shift_value_i  (shift_value),
       .shift_amount_i (shift_amount),
       .branch_funct3_i(ex_decoded_q.funct3),
-      .rs1_i          (rs1_value),
-      .rs2_i          (rs2_value),
+      .rs1_i          (jump_operand[0]),
+      .rs2_i          (jump_operand[1]),
       .branch_taken_o (branch_taken)
   );
 
   assign ex_addr = XLEN'(prefix_add(ADD_W'(rs1_value), ADD_W'(ex_decoded_q.imm), 1'b0));
-  assign jump_target = ex_decoded_q.is_jalr ? {ex_addr[XLEN-1:1], 1'b0} : ex_target_q;
+
+  // JALR target, from an adder of its own off the jump operand
+  assign jalr_sum = XLEN'(prefix_add(ADD_W'(jump_operand[0]), ADD_W'(ex_decoded_q.imm), 1'b0));
+  assign jump_target = ex_decoded_q.is_jalr ? (jalr_sum & ~XLEN'(1)) : ex_target_q;
   assign jump        = ex_decoded_q.is_jal || ex_decoded_q.is_jalr || (ex_decoded_q.is_branch && branch_taken);
 
   // ==========================================================================
@@ -567,14 +587,21 @@ module mbp_ctl
   // A divide in EX is never interrupted, so it completes first
   assign irq_take = ex_valid_q && irq_due && !ex_decoded_q.is_div && !mem_trap;
 
-  assign ex_hold   = ex_valid_q && !mem_trap && !irq_take && !ex_exception &&
-      ((ex_decoded_q.is_div && !div_last) || vec_wait);
+  // Hold, redirect and WFI concern divides, vector instructions, jumps, MRET
+  // and WFI, which never raise the load, store, ECALL or EBREAK traps. They
+  // leave those checks out, so forwarded load data stays off the fetch request.
+  assign ex_request = ex_valid_q && !(irq_due && !ex_decoded_q.is_div) && !ex_fault_q && !ex_decoded_q.illegal;
+  assign hold_request = ex_request && ((ex_decoded_q.is_div && !div_last) || vec_wait);
+  assign jump_request = ex_request && ((jump && !jump_target[1]) || ex_decoded_q.is_mret);
+  assign wfi_request = ex_request && ex_decoded_q.is_wfi;
+
+  assign ex_hold = hold_request && !mem_trap;
   assign ex_leave = ex_valid_q && !mem_trap && !ex_hold;
   assign ex_ok = ex_leave && !irq_take && !ex_exception;
 
-  assign ex_redirect = ex_ok && (jump || ex_decoded_q.is_mret);
+  assign ex_redirect = jump_request && !mem_trap;
   assign ex_redirect_pc = ex_decoded_q.is_mret ? mepc : jump_target;
-  assign wfi_enter = ex_ok && ex_decoded_q.is_wfi;
+  assign wfi_enter = wfi_request && !mem_trap;
 
   // A loop end that jumps keeps its count
   assign loop_step = (ex_ok && !ex_redirect) ? ex_loop_step_q : '0;

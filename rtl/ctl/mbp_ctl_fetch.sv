@@ -9,7 +9,7 @@ module mbp_ctl_fetch
     input logic clk_i,
     input logic rst_ni,
 
-    // Pipeline control
+    // Pipeline control, the trap ahead of the others
     input logic            jump_i,
     input logic [XLEN-1:0] jump_pc_i,
     input logic            trap_i,
@@ -65,11 +65,11 @@ module mbp_ctl_fetch
   logic                                  redirect;
   logic [       XLEN-1:0]                seq_pc;
   logic [       XLEN-1:0]                fetch_pc;
-  logic [       XLEN-1:0]                fetch_pc_trap;
+  logic [       XLEN-1:0]                fetch_pc_jump;
   logic [       XLEN-1:0]                fetch_pc_early;
   logic                                  fetch;
   logic                                  fetch_early;
-  logic                                  req_trap;
+  logic                                  req_jump;
 
   // ==========================================================================
   // Loop end check, loop 0 first
@@ -101,21 +101,21 @@ module mbp_ctl_fetch
   // ==========================================================================
   // Fetch request
   // ==========================================================================
-  // A jump from EX is decided last, behind a branch compare on forwarded
-  // load data and behind the trap in MEM, which it never meets. It picks the
-  // address at the last level, and the trap at the level before.
+  // The trap in MEM comes last, behind the register bus error, and picks
+  // the address at the last level. Stall, jump and flush are given without
+  // the trap, so they are don't-cares in a trap cycle.
   assign redirect = jump_i || redirect_i;
   assign advance = if_valid_q && !stall_i && !redirect && !flush_i && !trap_i;
   assign restore = trap_i || redirect || flush_i;
   assign fetch_early = redirect_i || advance;
   assign fetch_pc_early = redirect_i ? redirect_pc_i : seq_pc;
   assign fetch = jump_i || trap_i || fetch_early;
-  assign fetch_pc_trap = trap_i ? trap_pc_i : fetch_pc_early;
-  assign fetch_pc = jump_i ? jump_pc_i : fetch_pc_trap;
+  assign fetch_pc_jump = jump_i ? jump_pc_i : fetch_pc_early;
+  assign fetch_pc = trap_i ? trap_pc_i : fetch_pc_jump;
 
-  assign req_trap = trap_i ? (trap_pc_i[XLEN-1:ITCM_AW] == '0) :
+  assign req_jump = jump_i ? (jump_pc_i[XLEN-1:ITCM_AW] == '0) :
       (fetch_early && fetch_pc_early[XLEN-1:ITCM_AW] == '0);
-  assign itcm_req_o = jump_i ? (jump_pc_i[XLEN-1:ITCM_AW] == '0) : req_trap;
+  assign itcm_req_o = trap_i ? (trap_pc_i[XLEN-1:ITCM_AW] == '0) : req_jump;
   assign itcm_addr_o = fetch_pc[ITCM_AW-1:2];
 
   always_ff @(posedge clk_i) begin

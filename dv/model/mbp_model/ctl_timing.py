@@ -19,6 +19,7 @@ TRAP_DELAY = 4
 INTERRUPT_DELAY = 4
 LOAD_USE_DISTANCE = 2
 REGISTER_LOAD_USE_DISTANCE = 3
+JUMP_LOAD_USE_DISTANCE = 3
 DIVIDE_CYCLES = 34
 JOB_FETCH_TO_EXECUTE = 3
 WFI_TO_JOB_FETCH = 1
@@ -66,6 +67,7 @@ class Controller:
         self.in_job = False
         self.front = FIRST_EXECUTE
         self.ready = [0] * 32
+        self.jump_ready = [0] * 32
         self.commits = []
         self.events = []
         self.pushes = []
@@ -121,7 +123,8 @@ class Controller:
     def step(self):
         hart = self.hart
         decoded = hart.fetch(hart.pc)
-        execute = max([self.front] + [self.ready[reg] for reg in decoded.sources])
+        ready = self.jump_ready if decoded.opcode in (iss.OPC_BRANCH, iss.OPC_JALR) else self.ready
+        execute = max([self.front] + [ready[reg] for reg in decoded.sources])
 
         cause = self.interrupt_at(execute)
         if cause is not None:
@@ -146,6 +149,7 @@ class Controller:
         self.commits.append(Commit(decoded.pc, decoded.insn, outcome.rd, outcome.value, last + EXECUTE_TO_WRITEBACK))
         if outcome.rd:
             self.ready[outcome.rd] = last + self.use_distance(outcome)
+            self.jump_ready[outcome.rd] = last + self.use_distance(outcome, jump=True)
         self.front = last + (REDIRECT_DELAY if outcome.redirect else 1)
 
         if outcome.kind == "store" and outcome.address == iss.MBX_C2H_MSG0_ADDR and outcome.data:
@@ -155,10 +159,15 @@ class Controller:
             self.wait(last)
 
     @staticmethod
-    def use_distance(outcome):
-        """Cycles from the last execute cycle to the first that can use rd."""
+    def use_distance(outcome, jump=False):
+        """Cycles from the last execute cycle to the first that can use rd.
+
+        A branch or JALR reads a DTCM load only from the register file.
+        """
         if outcome.kind == "load" and iss.REG_BASE <= outcome.address < iss.REG_BASE + iss.REG_BYTES:
             return REGISTER_LOAD_USE_DISTANCE
+        if outcome.kind == "load" and jump:
+            return JUMP_LOAD_USE_DISTANCE
         if outcome.kind in ("load", "mul"):
             return LOAD_USE_DISTANCE
         return 1

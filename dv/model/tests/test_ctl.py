@@ -365,6 +365,38 @@ class Timing(unittest.TestCase):
         )
         self.assertEqual(controller.hart.x[7], 0x4D42_5002)
 
+    def test_dtcm_load_to_branch_and_jalr(self):
+        body = [
+            lui("t0", 0x10),
+            opi("addi", "t1", 0, 0x3C),
+            store("sw", "t1", "t0", 0),
+            load("lw", "t2", "t0", 0),
+            branch("beq", "t2", 0, 8),
+            load("lw", "t3", "t0", 0),
+            NOP,
+            branch("bne", "t3", 0, 8),
+            NOP,
+            load("lw", "t4", "t0", 0),
+            opi("addi", "t4", 0, 0x30),
+            jalr(0, "t4", 4),
+            NOP,
+            load("lw", "t5", "t0", 0),
+            jalr(0, "t5", 0),
+            opi("addi", "t6", "t5", 1),
+        ]
+        controller = run(body + end_sequence())
+        got = cycles(controller)
+        self.assertEqual(got[0x10], 11)
+        self.assertEqual(got[0x14], 12)
+        self.assertEqual(got[0x1C], 15)
+        self.assertEqual(got[0x24], 18)
+        self.assertEqual(got[0x2C], 20)
+        self.assertEqual(got[0x34], 23)
+        self.assertEqual(got[0x38], 26)
+        self.assertEqual(got[0x3C], 29)
+        self.assertNotIn(0x20, got)
+        self.assertNotIn(0x30, got)
+
     def test_lui_after_load_has_no_hazard(self):
         body = [lui("t0", 0x10), load("lw", "t1", "t0", 0), lui("t2", 6 << 3)]
         controller = run(body + end_sequence())

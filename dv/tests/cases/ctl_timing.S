@@ -126,11 +126,44 @@ main:
         lw      a6, 4(s0)
         EXPECT  a6, 0x1234, 16
 
+        # A branch or JALR waits for a DTCM load as for a register load
         csrr    t0, mcycle
         lw      a4, 0(s0)
         beq     a4, x0, 1f
 1:      csrr    t1, mcycle
-        EXPECT_CYCLES 4, 17
+        EXPECT_CYCLES 5, 17
+
+        csrr    t0, mcycle
+        lw      a4, 0(s0)
+        addi    a6, a2, 1
+        bne     a4, a4, 1f
+1:      csrr    t1, mcycle
+        EXPECT_CYCLES 5, 40
+
+        csrr    t0, mcycle
+        lw      a4, 0(s0)
+        addi    a4, a2, 1
+        beq     a4, x0, 1f
+1:      csrr    t1, mcycle
+        EXPECT_CYCLES 4, 41
+
+        la      a6, 1f
+        sw      a6, 12(s0)
+        csrr    t0, mcycle
+        lw      a7, 12(s0)
+        jalr    x0, 0(a7)
+1:      csrr    t1, mcycle
+        EXPECT_CYCLES 7, 42
+
+        la      a6, 1f
+        sw      a6, 16(s0)
+        csrr    t0, mcycle
+        lw      a7, 16(s0)
+        addi    a6, a2, 1
+        jalr    x0, 0(a7)
+        addi    a4, a4, 1
+1:      csrr    t1, mcycle
+        EXPECT_CYCLES 7, 43
 
         # A load into x0 creates no hazard
         csrr    t0, mcycle

@@ -105,6 +105,29 @@ main:
         csrw    mscratch, t3
         csrr    t4, mscratch
 
+// Branch and JALR one instruction after the load, and a younger write that hides the load
+        lw      t0, 4(s0)
+        addi    t1, zero, 1
+        beq     t0, zero, 4f
+        lw      t0, 0(s0)
+        addi    t0, zero, 0
+        bne     t0, zero, 4f
+        la      t1, 5f
+        sw      t1, 16(s0)
+        la      t1, 6f
+        sw      t1, 20(s0)
+        lw      t2, 16(s0)
+        nop
+        jalr    zero, 0(t2)
+4:      li      a0, 4
+        j       mbp_exit
+5:      lw      t3, 20(s0)
+        jalr    zero, -4(t3)
+        li      a0, 5
+        j       mbp_exit
+        nop
+6:      addi    t3, t3, 1
+
 // Load-use on both sides of a multiply and a divide
         lw      t0, 4(s0)
         mul     t1, t0, t0
