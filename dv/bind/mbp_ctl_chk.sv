@@ -139,9 +139,11 @@ module mbp_ctl_chk
   )));
 
   // Hold, redirect and WFI leave out the checks that cannot fail for their
-  // instructions, and must still agree with the decisions made after all of them
+  // instructions, and must still agree with the decisions made after all of
+  // them. The hold also leaves out the trap in MEM.
   a_hold_decision :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i |-> ex_hold_i === hold_full_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex_valid_i && !mem_trap_i |-> ex_hold_i === hold_full_i);
 
   a_redirect_decision :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i |-> ex_redirect_i === redirect_full_i);

@@ -46,7 +46,6 @@ module mbp_ctl
   /* verilator lint_off UNUSEDSIGNAL */
   logic     [       XLEN-1:0]                redirect_pc;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                      fetch_stall;
   logic                                      itcm_req;
   logic     [   ITCM_WAW-1:0]                itcm_addr;
   logic     [       XLEN-1:0]                itcm_rdata;
@@ -147,7 +146,6 @@ module mbp_ctl
   logic     [       XLEN-1:0]                irq_cause;
   logic                                      irq_take;
   logic                                      ex_request;
-  logic                                      hold_request;
   logic                                      jump_request;
   logic                                      wfi_request;
   logic                                      ex_hold;
@@ -238,9 +236,8 @@ module mbp_ctl
   assign redirect = mem_trap || early_redirect;
   assign redirect_pc = mem_trap ? mtvec : early_redirect_pc;
 
-  // Fetch puts the trap in MEM ahead of everything else, so the requests from
-  // ID and EX that it sees leave the trap out
-  assign fetch_stall = id_valid_q && (hold_request || load_use);
+  // Fetch puts the trap in MEM ahead of everything else, so the jump and WFI
+  // requests that it sees leave the trap out
 
   mbp_ctl_fetch u_fetch (
       .clk_i          (clk_i),
@@ -251,7 +248,7 @@ module mbp_ctl
       .trap_pc_i      (mtvec),
       .redirect_i     (job_take || boot_q),
       .redirect_pc_i  (start_pc),
-      .stall_i        (fetch_stall),
+      .stall_i        (id_hold),
       .flush_i        (wfi_request),
       .itcm_req_o     (itcm_req),
       .itcm_addr_o    (itcm_addr),
@@ -341,6 +338,8 @@ module mbp_ctl
        (mem_late && ((id_decoded.uses_rs1 && id_decoded.rs1 == mem_rd_q) ||
                      (id_decoded.uses_rs2 && id_decoded.rs2 == mem_rd_q))));
 
+  // The holds leave out the trap in MEM, which the valid bits take first.
+  // Every other register that they enable is reloaded before its next use.
   assign id_hold = id_valid_q && (ex_hold || load_use);
 
   // ==========================================================================
@@ -591,11 +590,10 @@ module mbp_ctl
   // and WFI, which never raise the load, store, ECALL or EBREAK traps. They
   // leave those checks out, so forwarded load data stays off the fetch request.
   assign ex_request = ex_valid_q && !(irq_due && !ex_decoded_q.is_div) && !ex_fault_q && !ex_decoded_q.illegal;
-  assign hold_request = ex_request && ((ex_decoded_q.is_div && !div_last) || vec_wait);
   assign jump_request = ex_request && ((jump && !jump_target[1]) || ex_decoded_q.is_mret);
   assign wfi_request = ex_request && ex_decoded_q.is_wfi;
 
-  assign ex_hold = hold_request && !mem_trap;
+  assign ex_hold = ex_request && ((ex_decoded_q.is_div && !div_last) || vec_wait);
   assign ex_leave = ex_valid_q && !mem_trap && !ex_hold;
   assign ex_ok = ex_leave && !irq_take && !ex_exception;
 
