@@ -28,9 +28,14 @@ module mbp_ctl_chk
     input logic            ex_redirect_i,
     input logic            ex_hold_i,
     input logic            wfi_enter_i,
-    input logic            hold_full_i,
-    input logic            redirect_full_i,
-    input logic            wfi_full_i,
+    input logic            ex_ok_i,
+    input logic            ex_exception_i,
+    input logic            irq_take_i,
+    input logic            ex_div_i,
+    input logic            vec_wait_i,
+    input logic            ex_jump_taken_i,
+    input logic            ex_mret_i,
+    input logic            ex_wfi_i,
     input logic            mem_valid_i,
     input logic            mem_exception_i,
     input logic            mem_trap_i,
@@ -141,15 +146,24 @@ module mbp_ctl_chk
   // Hold, redirect and WFI leave out the checks that cannot fail for their
   // instructions, and must still agree with the decisions made after all of
   // them. The hold also leaves out the trap in MEM.
+  logic hold_full;
+  logic redirect_full;
+  logic wfi_full;
+
+  assign hold_full = ex_valid_i && !mem_trap_i && !irq_take_i && !ex_exception_i &&
+      ((ex_div_i && !div_last_i) || vec_wait_i);
+  assign redirect_full = ex_ok_i && (ex_jump_taken_i || ex_mret_i);
+  assign wfi_full = ex_ok_i && ex_wfi_i;
+
   a_hold_decision :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ex_valid_i && !mem_trap_i |-> ex_hold_i === hold_full_i);
+      ex_valid_i && !mem_trap_i |-> ex_hold_i === hold_full);
 
   a_redirect_decision :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i |-> ex_redirect_i === redirect_full_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i |-> ex_redirect_i === redirect_full);
 
   a_wfi_decision :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i |-> wfi_enter_i === wfi_full_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i |-> wfi_enter_i === wfi_full);
 
   a_trap_flushes_ex :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mem_trap_i |=> !mem_valid_i || mem_exception_i);

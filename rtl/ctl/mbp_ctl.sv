@@ -238,7 +238,6 @@ module mbp_ctl
 
   // Fetch puts the trap in MEM ahead of everything else, so the jump and WFI
   // requests that it sees leave the trap out
-
   mbp_ctl_fetch u_fetch (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
