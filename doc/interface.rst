@@ -996,7 +996,7 @@ cycle.
      - Fetch continues in sequence
    * - DTCM load followed by a dependent instruction
      - 1
-     - The dependent instruction is in execute 2 cycles after the load. A branch or JALR is the exception below
+     - The dependent instruction is in execute 2 cycles after the load. A dependent branch or JALR is given in the next row
    * - DTCM load followed by a dependent branch or JALR
      - 2
      - The branch or JALR is in execute 3 cycles after the load, so one instruction between them leaves 1 cycle
