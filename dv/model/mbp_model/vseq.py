@@ -527,6 +527,8 @@ class AluCluster(ClusterPort):
                 raise UnsupportedError(f"a step of {operation.entry.pc:#x} continues a DMA or front-end stream on bank {access.bank}")
             stream, position = state
             offsets = [stream.offset(position + place) for place in range(len(access.elements))]
+            if stream.mode == xbar.BITREV and stream is not operation.streams[name]:
+                self.banks.foreign_bitrev.append((access.cycle, access.bank, len(offsets) == 1))
             if len({offset % 4 for offset in offsets}) != len(offsets) or stream.mode == xbar.BITREV and len(offsets) > 1:
                 refused.add(id(access))
                 continue

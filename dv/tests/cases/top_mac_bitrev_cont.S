@@ -1,0 +1,116 @@
+# ============================================================================
+# top_mac_bitrev_cont.S  Refused first steps continue a bit-reversed stream
+# ============================================================================
+
+#include "top_macros.inc"
+
+        .equ    LOAD_LIST,      0x00001000
+        .equ    SAVE_LIST,      0x00001100
+        .equ    LEND_NOPS,      6
+
+        .text
+        .globl  main
+main:
+        mv      s0, ra
+        OWN_BANKS MBP_OWN_CLAIM, 4, 5, 0, MBP_OWNER_DMA
+        DMA_RUN LOAD_LIST, 2
+        OWN_BANKS MBP_OWN_TRANSFER, 4, 5, MBP_OWNER_DMA, MBP_OWNER_MAC
+
+# Round 1: a bit-reversed store stream of span 4 left on bank 4 after five
+# elements. The next COPY stores one element a step (stride 4), and its
+# first store is refused, so its later stores continue the bit-reversed
+# stream at element 5 and are accepted.
+        VMCFG   CFG_A0, DESC0(0, 5, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(1000, 4, BITREV, 0)
+        VMCFG   CFG_S1, DESC1_BITREV(4)
+        li      a0, 5
+        li      a1, 0
+        VMAC    MOP_COPY, 0
+        WAIT_MAC_RETIRED 1
+        VMCFG   CFG_A0, DESC0(100, 5, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(2000, 4, LINEAR, 4)
+        li      a0, 64
+        call    lend_bank
+        li      t0, MBP_XBAR_WR_COUNT(4)
+        lw      s2, 0(t0)
+
+# Round 2: the same left stream, now continued by steps of four elements
+# (stride 1), which cannot enter a bit-reversed stream and are refused
+        VMCFG   CFG_A0, DESC0(200, 5, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(1032, 4, BITREV, 0)
+        VMCFG   CFG_S1, DESC1_BITREV(3)
+        li      a0, 3
+        VMAC    MOP_COPY, 0
+        WAIT_MAC_RETIRED 2
+        VMCFG   CFG_A0, DESC0(300, 5, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(2400, 4, LINEAR, 1)
+        li      a0, 64
+        call    lend_bank
+        li      t0, MBP_XBAR_WR_COUNT(4)
+        lw      s2, 0(t0)
+
+# Round 3: a bit-reversed read stream of span 5 left on bank 5 by a COPY,
+# continued by the reads of a COPY at one element a step whose first read
+# is refused
+        VMCFG   CFG_A0, DESC0(64, 5, BITREV, 0)
+        VMCFG   CFG_A1, DESC1_BITREV(5)
+        VMCFG   CFG_S0, DESC0(3000, 4, LINEAR, 4)
+        li      a0, 11
+        VMAC    MOP_COPY, 0
+        WAIT_MAC_RETIRED 3
+        VMCFG   CFG_A0, DESC0(500, 5, LINEAR, 4)
+        VMCFG   CFG_S0, DESC0(3200, 4, LINEAR, 1)
+        li      a0, 32
+        call    lend_read_bank
+        li      t0, MBP_XBAR_RD_COUNT(5)
+        lw      s2, 0(t0)
+
+# Results out
+        OWN     MBP_OWN_TRANSFER, 4, MBP_OWNER_MAC, MBP_OWNER_DMA
+        DMA_RUN SAVE_LIST, 3
+        li      a0, 1
+        mv      ra, s0
+        ret
+
+# ============================================================================
+# Bank lending
+# ============================================================================
+
+# COPY of length a0 whose first store finds bank 4 lent to the DMA for one
+# cycle; waits for the fault, reads its record and clears it
+lend_bank:
+        li      t0, MBP_XBAR_OWN_CMD
+        li      t1, MBP_OWN_CMD(MBP_OWN_TRANSFER, 4, MBP_OWNER_MAC, MBP_OWNER_DMA)
+        li      t2, MBP_OWN_CMD(MBP_OWN_TRANSFER, 4, MBP_OWNER_DMA, MBP_OWNER_MAC)
+        VMAC    MOP_COPY, 0
+        .rept   LEND_NOPS
+        nop
+        .endr
+        sw      t1, 0(t0)
+        nop
+        sw      t2, 0(t0)
+        j       clear_fault
+
+# The same with bank 5 and the first read, which enters one cycle after
+# the push
+lend_read_bank:
+        li      t0, MBP_XBAR_OWN_CMD
+        li      t1, MBP_OWN_CMD(MBP_OWN_TRANSFER, 5, MBP_OWNER_MAC, MBP_OWNER_DMA)
+        li      t2, MBP_OWN_CMD(MBP_OWN_TRANSFER, 5, MBP_OWNER_DMA, MBP_OWNER_MAC)
+        sw      t1, 0(t0)
+        VMAC    MOP_COPY, 0
+        sw      t2, 0(t0)
+
+clear_fault:
+        li      t0, MBP_VSEQ_STATUS(MBP_VMAC_BASE)
+1:      lw      t1, 0(t0)
+        andi    t1, t1, 1
+        beqz    t1, 1b
+        li      t0, MBP_VSEQ_FAULT_PC(MBP_VMAC_BASE)
+        lw      t1, 0(t0)
+        li      t0, MBP_VSEQ_CTRL(MBP_VMAC_BASE)
+        li      t1, MBP_VSEQ_CTRL_CLEAR
+        sw      t1, 0(t0)
+        li      t0, MBP_VSEQ_STATUS(MBP_VMAC_BASE)
+        lw      t1, 0(t0)
+        ret
