@@ -708,6 +708,15 @@ def check_expectations(model, expectations, limits=()):
         "reset_edge_beat": sum(1 for channel in model.front_end.channels for first, last in channel.reset_windows
                                if first > 0 and any(cycle == last + 1 for cycle, _ in channel.accepted)),
     }
+    stored = {}
+    for channel in model.front_end.channels:
+        for cycle, index, *_ in channel.stores:
+            stored[(channel.number, index)] = cycle
+    for cycle, _, channel, index, _ in model.events.arms:
+        delay = cycle - stored.get((channel, index), cycle + 1000)
+        if -2 <= delay <= 2:
+            name = "arm_at_store" if delay == 0 else f"arm_store{delay:+d}"
+            counts[name] = counts.get(name, 0) + 1
     status = 0
     for expectation in expectations:
         name, _, least = expectation.partition("=")

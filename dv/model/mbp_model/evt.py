@@ -98,6 +98,7 @@ class Events(RegisterDevice):
         self.pending = []
         self.starts = []
         self.stale_arms = []
+        self.arms = []
 
     # ------------------------------------------------------------------------
     # Interrupt status
@@ -316,6 +317,7 @@ class Events(RegisterDevice):
         if self.front_end is not None:
             self.front_end.advance(cycle)
         next_index = self.front_end.next_index(trigger.channel, cycle) if self.front_end else 0
+        self.arms.append((cycle, number, trigger.channel, trigger.index, next_index))
         if before(trigger.index, next_index):
             trigger.armed = False
             trigger.read_arm.set(cycle + ARM_READ_DELAY, 0)
