@@ -717,6 +717,12 @@ def check_expectations(model, expectations, limits=()):
         if -2 <= delay <= 2:
             name = "arm_at_store" if delay == 0 else f"arm_store{delay:+d}"
             counts[name] = counts.get(name, 0) + 1
+    for cycle, _, channel, index, next_index in model.events.arms:
+        ahead = (index - next_index) & dfe.INDEX_MASK
+        if abs(ahead - evt.HALF_RANGE) <= 1:
+            name = "arm_window" if ahead == evt.HALF_RANGE else f"arm_window{ahead - evt.HALF_RANGE:+d}"
+            counts[name] = counts.get(name, 0) + 1
+    counts["fire_window"] = sum(1 for start in starts if (start.index - start.target) & dfe.INDEX_MASK == evt.HALF_RANGE - 1)
     status = 0
     for expectation in expectations:
         name, _, least = expectation.partition("=")

@@ -161,6 +161,7 @@ class Events(RegisterDevice):
                     self.sticky_events.append((fire, "missed", number))
                     self.raise_event(IRQ_TRIG_MISS, fire)
                 start = Start(fire, number, stored + START_DELAY, trigger.entry, stored, index, missed)
+                start.target = trigger.index
                 trigger.pending = start
                 self.pending.append(start)
         self.decided = max(self.decided, cycle)
