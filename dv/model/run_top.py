@@ -722,6 +722,12 @@ def check_expectations(model, expectations, limits=()):
         if abs(ahead - evt.HALF_RANGE) <= 1:
             name = "arm_window" if ahead == evt.HALF_RANGE else f"arm_window{ahead - evt.HALF_RANGE:+d}"
             counts[name] = counts.get(name, 0) + 1
+    for channel in model.front_end.channels:
+        disabled = model.front_end.disabled_history[channel.number]
+        counts[f"disabled_stores_{channel.number}"] = sum(1 for store in channel.stores if disabled.at(store[0]))
+        counts[f"disabled_refused_{channel.number}"] = sum(1 for cycle, _ in channel.refused if disabled.at(cycle))
+    counts["rearm_pending"] = sum(1 for cycle, number, *_ in model.events.arms
+                                  if any(start.trigger == number and start.fire <= cycle < start.start for start in starts))
     counts["fire_window"] = sum(1 for start in starts if (start.index - start.target) & dfe.INDEX_MASK == evt.HALF_RANGE - 1)
     status = 0
     for expectation in expectations:

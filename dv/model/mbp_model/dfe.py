@@ -385,6 +385,7 @@ class FrontEnd(RegisterDevice):
         self.settling = False
         self.next_history = [Timeline(0) for _ in range(CHANNELS)]
         self.running_history = [Timeline(False) for _ in range(CHANNELS)]
+        self.disabled_history = [Timeline(False) for _ in range(CHANNELS)]
 
     def next_index(self, channel, cycle):
         """Channel's next index in cycle; the channel must have run through cycle."""
@@ -520,5 +521,6 @@ class FrontEnd(RegisterDevice):
                 })
                 channel.reset_since = None
             self.running_history[channel.number].set(cycle + 1, channel.running)
+            self.disabled_history[channel.number].set(cycle + 1, not channel.enabled and not channel.in_reset)
             self.next_history[channel.number].set(cycle + 1, channel.next_index())
         return True

@@ -167,12 +167,19 @@ class Events(RegisterDevice):
         self.decided = max(self.decided, cycle)
 
     def start_at(self, cycle):
-        """Job that starts in cycle while the controller waits, or None."""
-        self.settle(cycle)
+        """Job that starts in cycle while the controller waits, or None.
+
+        Only the decisions made by cycle are taken before the start. A sample
+        stored in cycle - 1 or cycle is decided after the start, so a trigger
+        whose start is taken here may fire on it.
+        """
+        self.settle(cycle - FIRE_DELAY)
         if not self.pending or self.pending[0].due > cycle:
+            self.settle(cycle)
             return None
         start = self.pending.pop(0)
         start.start = cycle
+        self.settle(cycle)
         self.starts.append(start)
         late = cycle - start.due
         self.job_trigger.set(cycle + 1, start.trigger)
