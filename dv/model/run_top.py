@@ -726,6 +726,12 @@ def check_expectations(model, expectations, limits=()):
         disabled = model.front_end.disabled_history[channel.number]
         counts[f"disabled_stores_{channel.number}"] = sum(1 for store in channel.stores if disabled.at(store[0]))
         counts[f"disabled_refused_{channel.number}"] = sum(1 for cycle, _ in channel.refused if disabled.at(cycle))
+        offered = {cycle for cycle, _ in channel.accepted} | {cycle for cycle, _ in channel.refused}
+        for cycle, running in model.front_end.enable_writes[channel.number]:
+            for delay in (0, 1, 2):
+                if cycle + delay in offered:
+                    name = f"{'enable' if running else 'disable'}_beat+{delay}"
+                    counts[name] = counts.get(name, 0) + 1
     counts["rearm_pending"] = sum(1 for cycle, number, *_ in model.events.arms
                                   if any(start.trigger == number and start.fire <= cycle < start.start for start in starts))
     counts["fire_window"] = sum(1 for start in starts if (start.index - start.target) & dfe.INDEX_MASK == evt.HALF_RANGE - 1)

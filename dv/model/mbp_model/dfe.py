@@ -386,6 +386,7 @@ class FrontEnd(RegisterDevice):
         self.next_history = [Timeline(0) for _ in range(CHANNELS)]
         self.running_history = [Timeline(False) for _ in range(CHANNELS)]
         self.disabled_history = [Timeline(False) for _ in range(CHANNELS)]
+        self.enable_writes = [[] for _ in range(CHANNELS)]
 
     def next_index(self, channel, cycle):
         """Channel's next index in cycle; the channel must have run through cycle."""
@@ -498,7 +499,10 @@ class FrontEnd(RegisterDevice):
                     channel.count = (channel.count & MASK32) | ((value & 0xFFFF) << 32)
             return True
         old_reset = channel.in_reset
+        old_running = channel.running
         channel.registers[local] = value & MASKS[local]
+        if local == DFE_CTRL and not old_reset and not channel.in_reset and old_running != channel.running:
+            self.enable_writes[channel.number].append((cycle, channel.running))
         if local == DFE_CTRL:
             if channel.in_reset and not old_reset:
                 channel.count = (channel.start_count + channel.completed) & INDEX_MASK
