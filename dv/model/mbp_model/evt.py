@@ -99,6 +99,7 @@ class Events(RegisterDevice):
         self.starts = []
         self.stale_arms = []
         self.arms = []
+        self.guard_blocks = set()
 
     # ------------------------------------------------------------------------
     # Interrupt status
@@ -218,6 +219,7 @@ class Events(RegisterDevice):
                 continue
             ahead = (trigger.index_history.at(cycle - GUARD_DELAY) - self.front_end.next_index(channel, cycle - GUARD_INDEX_DELAY)) & INDEX_MASK
             if not guard < ahead < HALF_RANGE:
+                self.guard_blocks.add(cycle)
                 return False
         return True
 
