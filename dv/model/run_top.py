@@ -386,6 +386,7 @@ def main():
     parser.add_argument("--filter-check", action="store_true", help="compare the filter outputs with a floating-point filter")
     parser.add_argument("--compare-stores", help="prefix of the testbench's buffer write logs, one per channel")
     parser.add_argument("--fe-stores", help="write the front-end buffer writes, one file per channel with this prefix")
+    parser.add_argument("--compare-irq", help="testbench log of irq_o edges and of the first host write to the EVT page")
     parser.add_argument("--expect", action="append", default=[], help="NAME=COUNT: a case the run must contain")
     parser.add_argument("--limit", action="append", default=[], help="NAME=COUNT: a case the run may contain at most")
     args = parser.parse_args()
@@ -476,6 +477,8 @@ def main():
         status = max(status, compare_jobs(model, args.compare_commits))
     if args.filter_check:
         status = max(status, filter_check(model))
+    if args.compare_irq:
+        status = max(status, compare_irq(model, args.compare_irq))
     status = max(status, check_expectations(model, args.expect, args.limit))
 
     # Comparisons with the RTL logs, one run at a time
@@ -639,6 +642,45 @@ def compare_jobs(model, path):
         print(f"job mismatch: {line}")
     print(f"jobs: {len(mismatches)} mismatches")
     return 1 if mismatches else 0
+
+
+def compare_irq(model, path):
+    """Edges of irq_o against the model up to the first host write to the EVT page, which the model does not see."""
+    logged = []
+    host = None
+    try:
+        with open(path, encoding="ascii") as log:
+            for line in log:
+                fields = line.split()
+                if len(fields) != 2:
+                    continue
+                if fields[0] == "host":
+                    host = int(fields[1]) if host is None else host
+                elif fields[0] in ("rise", "fall"):
+                    logged.append((int(fields[1]), fields[0]))
+    except OSError as error:
+        print(f"irq: cannot read {path}: {error}")
+        return 2
+    end = model.controller.end_cycle if host is None else host
+    expected = []
+    level = False
+    for cycle in range(1, end + 1):
+        now = model.events.irq_host(cycle)
+        if now != level:
+            expected.append((cycle, "rise" if now else "fall"))
+            level = now
+    got = [edge for edge in logged if edge[0] <= end]
+    print(f"irq: {len(expected)} edges of irq_o expected up to cycle {end}, {len(got)} logged")
+    for position in range(max(len(expected), len(got))):
+        left = expected[position] if position < len(expected) else None
+        right = got[position] if position < len(got) else None
+        if left != right:
+            print(f"irq: edge {position} expected {left}, got {right}")
+            return 1
+    if not expected:
+        print("irq: no edge to compare")
+        return 1
+    return 0
 
 
 def filter_check(model):

@@ -82,7 +82,7 @@ class Events(RegisterDevice):
         self.status_clears = {}
         self.status_moments = []
         self.status_cache = (0, 0, 0)
-        self.en_host = 0
+        self.en_host = Timeline(0)
         self.en_ctl = Timeline(0)
         self.guard = Timeline(0)
         self.triggers = [Trigger() for _ in range(TRIGGERS)]
@@ -192,6 +192,10 @@ class Events(RegisterDevice):
             self.raise_event(IRQ_TRIG_LATE, cycle)
         return Job(start.due - 0, start.entry, start.trigger)
 
+    def irq_host(self, cycle):
+        """Level of irq_o in cycle, registered from the status and EVT_IRQ_EN_HOST of the cycle before."""
+        return bool(self.status(cycle - 1) & self.en_host.at(cycle - 1))
+
     def job_ended(self, wfi_cycle):
         self.in_job.set(wfi_cycle + 1, False)
 
@@ -238,7 +242,7 @@ class Events(RegisterDevice):
             self.before_status(cycle)
             return True, self.status(cycle)
         if offset == EVT_IRQ_EN_HOST:
-            return True, self.en_host
+            return True, self.en_host.at(cycle)
         if offset == EVT_IRQ_EN_CTL:
             return True, self.en_ctl.at(cycle)
         if offset == EVT_GUARD:
@@ -284,7 +288,7 @@ class Events(RegisterDevice):
             self.status_clears[cycle] = self.status_clears.get(cycle, 0) | (value & IRQ_MASK)
             return True
         if offset == EVT_IRQ_EN_HOST:
-            self.en_host = value & IRQ_MASK
+            self.en_host.set(cycle + 1, value & IRQ_MASK)
             return True
         if offset == EVT_IRQ_EN_CTL:
             self.en_ctl.set(cycle + 1, value & IRQ_MASK)
