@@ -268,8 +268,11 @@ class Channel:
         """Index of the first output in index order that is neither stored nor dropped.
 
         Outputs are dropped newest first, so while older ones wait in the
-        output FIFO this is the FIFO's head.
+        output FIFO this is the FIFO's head. In reset the FIFOs are empty and
+        the next output is the one that DFE_COUNT names.
         """
+        if self.in_reset and self.final_store is None:
+            return self.count
         return (self.start_count + self.settled) & INDEX_MASK
 
     def record_overrun(self, index, cycle):
@@ -497,6 +500,7 @@ class FrontEnd(RegisterDevice):
                     channel.count = (channel.count & ~MASK32 & INDEX_MASK) | (value & MASK32)
                 else:
                     channel.count = (channel.count & MASK32) | ((value & 0xFFFF) << 32)
+                self.next_history[channel.number].set(cycle + 1, channel.next_index())
             return True
         old_reset = channel.in_reset
         old_running = channel.running
