@@ -776,6 +776,8 @@ def check_expectations(model, expectations, limits=()):
                     counts[name] = counts.get(name, 0) + 1
     held = sorted(cycle for cycle in model.events.guard_blocks if model.events.pending_level(cycle))
     counts["guard_held"] = sum(1 for number, cycle in enumerate(held) if number == 0 or held[number - 1] != cycle - 1)
+    half = sorted(cycle for cycle in model.events.guard_half if model.events.pending_level(cycle))
+    counts["guard_half"] = sum(1 for number, cycle in enumerate(half) if number == 0 or half[number - 1] != cycle - 1)
     counts["rearm_pending"] = sum(1 for cycle, number, *_ in model.events.arms
                                   if any(start.trigger == number and start.fire <= cycle < start.start for start in starts))
     counts["fire_window"] = sum(1 for start in starts if (start.index - start.target) & dfe.INDEX_MASK == evt.HALF_RANGE - 1)

@@ -100,6 +100,7 @@ class Events(RegisterDevice):
         self.stale_arms = []
         self.arms = []
         self.guard_blocks = set()
+        self.guard_half = set()
 
     # ------------------------------------------------------------------------
     # Interrupt status
@@ -224,6 +225,8 @@ class Events(RegisterDevice):
             ahead = (trigger.index_history.at(cycle - GUARD_DELAY) - self.front_end.next_index(channel, cycle - GUARD_INDEX_DELAY)) & INDEX_MASK
             if not guard < ahead < HALF_RANGE:
                 self.guard_blocks.add(cycle)
+                if ahead == HALF_RANGE:
+                    self.guard_half.add(cycle)
                 return False
         return True
 
