@@ -1,5 +1,5 @@
 # ============================================================================
-# top_cgen_sf.S  OVSF codes with log2 SF fields outside 2 to 9
+# top_cgen_sf.S  Log2 SF fields outside the OVSF range
 # ============================================================================
 
 #include "top_cgen_macros.inc"
@@ -23,8 +23,8 @@ main:
         OWN     MBP_OWN_TRANSFER, 2, MBP_OWNER_DMA, MBP_OWNER_ALU
         OWN     MBP_OWN_TRANSFER, 3, MBP_OWNER_DMA, MBP_OWNER_ALU
 
-# One field value a context: 0, 1 and 10 to 15, each from a chip counter
-# that wraps within the vector
+# Each context holds one field value (0, 1 and 10 to 15) and a chip
+# counter that wraps within the vector
         CONTEXT 0, 0, 0, 0, 0, 0, 0, 0, 0, OVSF_WORD(0x1FF, 0, 17), CG_OVSF
         CONTEXT 1, 0, 0, 0, 0, 0, 0, 0, 0, OVSF_WORD(0x155, 1, 5), CG_OVSF
         CONTEXT 2, 0, 0, 0, 0, 0, 0, 0, 0, OVSF_WORD(0x1FF, 10, 0), CG_OVSF

@@ -30,7 +30,7 @@ main:
         csrw    mie, t0
         csrsi   mstatus, 8
 
-# Case 1: channel 0 is disabled while its outputs wait for bank 0, which the
+# Channel 0 is disabled while its outputs wait for bank 0, which the
 # ALU cluster holds. The waiting outputs are stored after the hand-back and
 # one of them fires trigger 1.
         li      t2, 40
@@ -63,8 +63,8 @@ job_stored:
         GETREG  a5, MBP_XBAR_WR_COUNT(0)
         GETREG  a5, MBP_DFE_STATUS(0)
 
-# Case 2: trigger 2 two samples ahead of the stopped channel 0 does not
-# hold the interrupt, because the channel is not running
+# Trigger 2, two samples ahead of the stopped channel 0, does not hold the
+# interrupt, because the channel is not running
         li      a2, 2
         li      a4, 2
         la      a6, job_restart
@@ -76,7 +76,7 @@ job_stored:
         wfi
         j       idle
 
-# Case 3: channel 1 at decimation 4 is disabled just after a burst, with
+# Channel 1 at decimation 4 is disabled just after a burst, with
 # inputs in its input FIFO and in the filter. No beat is offered in the
 # cycle after the write.
 case_3:

@@ -16,8 +16,8 @@ main:
         DMA_RUN LOAD_LIST, 2
         OWN_BANKS MBP_OWN_TRANSFER, 4, 5, MBP_OWNER_DMA, MBP_OWNER_MAC
 
-# Round 1: a bit-reversed store stream of span 4 left on bank 4 after five
-# elements. The next COPY stores one element a step (stride 4), and its
+# In round 1 a bit-reversed store stream of span 4 is left on bank 4 after
+# five elements. The next COPY stores one element a step (stride 4), and its
 # first store is refused, so its later stores continue the bit-reversed
 # stream at element 5 and are accepted.
         VMCFG   CFG_A0, DESC0(0, 5, LINEAR, 1)
@@ -34,8 +34,8 @@ main:
         li      t0, MBP_XBAR_WR_COUNT(4)
         lw      s2, 0(t0)
 
-# Round 2: the same left stream, now continued by steps of four elements
-# (stride 1), which cannot enter a bit-reversed stream and are refused
+# In round 2 such a stream is continued by steps of four elements (stride
+# 1), which cannot enter a bit-reversed stream and are refused
         VMCFG   CFG_A0, DESC0(200, 5, LINEAR, 1)
         VMCFG   CFG_S0, DESC0(1032, 4, BITREV, 0)
         VMCFG   CFG_S1, DESC1_BITREV(3)
@@ -49,8 +49,8 @@ main:
         li      t0, MBP_XBAR_WR_COUNT(4)
         lw      s2, 0(t0)
 
-# Round 3: a bit-reversed read stream of span 5 left on bank 5 by a COPY,
-# continued by the reads of a COPY at one element a step whose first read
+# In round 3 a bit-reversed read stream of span 5 left on bank 5 by a COPY
+# is continued by the reads of a COPY at one element a step whose first read
 # is refused
         VMCFG   CFG_A0, DESC0(64, 5, BITREV, 0)
         VMCFG   CFG_A1, DESC1_BITREV(5)

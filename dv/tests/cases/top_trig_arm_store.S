@@ -1,5 +1,5 @@
 # ============================================================================
-# top_trig_arm_store.S  Arming writes one cycle before, at and after a store
+# top_trig_arm_store.S  Arming writes around the store of their sample
 # ============================================================================
 
 #include "top_dfe_macros.inc"
@@ -63,7 +63,7 @@ round:
         wfi
         j       idle
 
-# One cycle late: the arming write finds the index already stored. ARM
+# One cycle late, the arming write finds the index already stored. ARM
 # reads 1 in the two cycles after the write and 0 from the third.
 .Lstale:
         li      t0, MBP_EVT_ARMED

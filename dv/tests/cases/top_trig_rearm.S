@@ -14,7 +14,7 @@ main:
         DFE_RUN 0, 0
         li      a3, 0
 
-# Case 1: trigger 3 fires while the controller is busy, and is armed again
+# Trigger 3 fires while the controller is busy, and is armed again
 # with a new entry for an index that is stored while its start is still
 # pending. It must not fire on it, and fires as missed on the first sample
 # after the start. The pending start keeps the entry captured at the fire.
@@ -54,7 +54,7 @@ job_second:
         li      t0, MBP_EVT_LATE
         sw      t1, 0(t0)
 
-# Case 2: trigger 5 armed again for an index stored after its pending start
+# Trigger 5 is armed again for an index stored after its pending start
 # is taken. The next fire is on its own index and on time.
         li      a2, 5
         li      a4, 8
@@ -83,7 +83,7 @@ job_fourth:
         GETREG  s2, MBP_EVT_MISSED
         GETREG  s2, MBP_EVT_LATE
 
-# Case 3: trigger 9 armed again for an index already stored while its start
+# Trigger 9 is armed again for an index already stored while its start
 # is pending, which is stale, and then disarmed. Neither write cancels the
 # pending start.
         li      a2, 9
