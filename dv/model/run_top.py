@@ -751,9 +751,11 @@ def check_expectations(model, expectations, limits=()):
                                if first > 0 and any(cycle == last + 1 for cycle, _ in channel.accepted)),
     }
     stored = {}
+    stored_cycles = set()
     for channel in model.front_end.channels:
         for cycle, index, *_ in channel.stores:
             stored[(channel.number, index)] = cycle
+            stored_cycles.add((channel.number, cycle))
     for cycle, _, channel, index, _ in model.events.arms:
         delay = cycle - stored.get((channel, index), cycle + 1000)
         if -2 <= delay <= 2:
@@ -778,6 +780,15 @@ def check_expectations(model, expectations, limits=()):
     counts["guard_held"] = sum(1 for number, cycle in enumerate(held) if number == 0 or held[number - 1] != cycle - 1)
     half = sorted(cycle for cycle in model.events.guard_half if model.events.pending_level(cycle))
     counts["guard_half"] = sum(1 for number, cycle in enumerate(half) if number == 0 or half[number - 1] != cycle - 1)
+    counts["start_at_decision"] = 0
+    for number, first in enumerate(starts):
+        later = [start for start in starts[number + 1:] if start.trigger == first.trigger]
+        if first.start is None or not later:
+            continue
+        channel = model.events.triggers[first.trigger].channel_history.at(first.start)
+        rearmed = any(number == first.trigger and first.fire <= cycle < first.start for cycle, number, *_ in model.events.arms)
+        if rearmed and (channel, first.start - evt.FIRE_DELAY) in stored_cycles and later[0].fire > first.start:
+            counts["start_at_decision"] += 1
     counts["rearm_pending"] = sum(1 for cycle, number, *_ in model.events.arms
                                   if any(start.trigger == number and start.fire <= cycle < start.start for start in starts))
     counts["fire_window"] = sum(1 for start in starts if (start.index - start.target) & dfe.INDEX_MASK == evt.HALF_RANGE - 1)
