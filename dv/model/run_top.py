@@ -386,6 +386,7 @@ def main():
     parser.add_argument("--filter-check", action="store_true", help="compare the filter outputs with a floating-point filter")
     parser.add_argument("--compare-stores", help="prefix of the testbench's buffer write logs, one per channel")
     parser.add_argument("--fe-stores", help="write the front-end buffer writes, one file per channel with this prefix")
+    parser.add_argument("--compare-irq", help="testbench log of irq_o edges and of the first host write to the EVT page")
     parser.add_argument("--expect", action="append", default=[], help="NAME=COUNT: a case the run must contain")
     parser.add_argument("--limit", action="append", default=[], help="NAME=COUNT: a case the run may contain at most")
     args = parser.parse_args()
@@ -476,6 +477,8 @@ def main():
         status = max(status, compare_jobs(model, args.compare_commits))
     if args.filter_check:
         status = max(status, filter_check(model))
+    if args.compare_irq:
+        status = max(status, compare_irq(model, args.compare_irq))
     status = max(status, check_expectations(model, args.expect, args.limit))
 
     # Comparisons with the RTL logs, one run at a time
@@ -641,6 +644,45 @@ def compare_jobs(model, path):
     return 1 if mismatches else 0
 
 
+def compare_irq(model, path):
+    """Edges of irq_o against the model up to the first host write to the EVT page, which the model does not see."""
+    logged = []
+    host = None
+    try:
+        with open(path, encoding="ascii") as log:
+            for line in log:
+                fields = line.split()
+                if len(fields) != 2:
+                    continue
+                if fields[0] == "host":
+                    host = int(fields[1]) if host is None else host
+                elif fields[0] in ("rise", "fall"):
+                    logged.append((int(fields[1]), fields[0]))
+    except OSError as error:
+        print(f"irq: cannot read {path}: {error}")
+        return 2
+    end = model.controller.end_cycle if host is None else host
+    expected = []
+    level = False
+    for cycle in range(1, end + 1):
+        now = model.events.irq_host(cycle)
+        if now != level:
+            expected.append((cycle, "rise" if now else "fall"))
+            level = now
+    got = [edge for edge in logged if edge[0] <= end]
+    print(f"irq: {len(expected)} edges of irq_o expected up to cycle {end}, {len(got)} logged")
+    for position in range(max(len(expected), len(got))):
+        left = expected[position] if position < len(expected) else None
+        right = got[position] if position < len(got) else None
+        if left != right:
+            print(f"irq: edge {position} expected {left}, got {right}")
+            return 1
+    if not expected:
+        print("irq: no edge to compare")
+        return 1
+    return 0
+
+
 def filter_check(model):
     """Model outputs against a floating-point filter, 0.5 LSB for outputs that do not saturate."""
     try:
@@ -703,9 +745,53 @@ def check_expectations(model, expectations, limits=()):
         "circular_wrap": sum(1 for operation in model.alu.operations if not operation.is_config and "A" in operation.streams
                              and operation.streams["A"].mode == xbar.CIRC
                              and operation.streams["A"].start - operation.streams["A"].base + operation.length > operation.streams["A"].length),
+        "bitrev_continued": sum(1 for _, _, accepted in model.banks.foreign_bitrev if accepted),
+        "bitrev_continue_refused": sum(1 for _, _, accepted in model.banks.foreign_bitrev if not accepted),
         "reset_edge_beat": sum(1 for channel in model.front_end.channels for first, last in channel.reset_windows
                                if first > 0 and any(cycle == last + 1 for cycle, _ in channel.accepted)),
     }
+    stored = {}
+    stored_cycles = set()
+    for channel in model.front_end.channels:
+        for cycle, index, *_ in channel.stores:
+            stored[(channel.number, index)] = cycle
+            stored_cycles.add((channel.number, cycle))
+    for cycle, _, channel, index, _ in model.events.arms:
+        delay = cycle - stored.get((channel, index), cycle + 1000)
+        if -2 <= delay <= 2:
+            name = "arm_at_store" if delay == 0 else f"arm_store{delay:+d}"
+            counts[name] = counts.get(name, 0) + 1
+    for cycle, _, channel, index, next_index in model.events.arms:
+        ahead = (index - next_index) & dfe.INDEX_MASK
+        if abs(ahead - evt.HALF_RANGE) <= 1:
+            name = "arm_window" if ahead == evt.HALF_RANGE else f"arm_window{ahead - evt.HALF_RANGE:+d}"
+            counts[name] = counts.get(name, 0) + 1
+    for channel in model.front_end.channels:
+        disabled = model.front_end.disabled_history[channel.number]
+        counts[f"disabled_stores_{channel.number}"] = sum(1 for store in channel.stores if disabled.at(store[0]))
+        counts[f"disabled_refused_{channel.number}"] = sum(1 for cycle, _ in channel.refused if disabled.at(cycle))
+        offered = {cycle for cycle, _ in channel.accepted} | {cycle for cycle, _ in channel.refused}
+        for cycle, running in model.front_end.enable_writes[channel.number]:
+            for delay in (0, 1, 2):
+                if cycle + delay in offered:
+                    name = f"{'enable' if running else 'disable'}_beat+{delay}"
+                    counts[name] = counts.get(name, 0) + 1
+    held = sorted(cycle for cycle in model.events.guard_blocks if model.events.pending_level(cycle))
+    counts["guard_held"] = sum(1 for number, cycle in enumerate(held) if number == 0 or held[number - 1] != cycle - 1)
+    half = sorted(cycle for cycle in model.events.guard_half if model.events.pending_level(cycle))
+    counts["guard_half"] = sum(1 for number, cycle in enumerate(half) if number == 0 or half[number - 1] != cycle - 1)
+    counts["start_at_decision"] = 0
+    for number, first in enumerate(starts):
+        later = [start for start in starts[number + 1:] if start.trigger == first.trigger]
+        if first.start is None or not later:
+            continue
+        channel = model.events.triggers[first.trigger].channel_history.at(first.start)
+        rearmed = any(number == first.trigger and first.fire <= cycle < first.start for cycle, number, *_ in model.events.arms)
+        if rearmed and (channel, first.start - evt.FIRE_DELAY) in stored_cycles and later[0].fire > first.start:
+            counts["start_at_decision"] += 1
+    counts["rearm_pending"] = sum(1 for cycle, number, *_ in model.events.arms
+                                  if any(start.trigger == number and start.fire <= cycle < start.start for start in starts))
+    counts["fire_window"] = sum(1 for start in starts if (start.index - start.target) & dfe.INDEX_MASK == evt.HALF_RANGE - 1)
     status = 0
     for expectation in expectations:
         name, _, least = expectation.partition("=")

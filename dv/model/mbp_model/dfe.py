@@ -268,8 +268,11 @@ class Channel:
         """Index of the first output in index order that is neither stored nor dropped.
 
         Outputs are dropped newest first, so while older ones wait in the
-        output FIFO this is the FIFO's head.
+        output FIFO this is the FIFO's head. In reset the FIFOs are empty and
+        the next output is the one that DFE_COUNT names.
         """
+        if self.in_reset and self.final_store is None:
+            return self.count
         return (self.start_count + self.settled) & INDEX_MASK
 
     def record_overrun(self, index, cycle):
@@ -385,6 +388,8 @@ class FrontEnd(RegisterDevice):
         self.settling = False
         self.next_history = [Timeline(0) for _ in range(CHANNELS)]
         self.running_history = [Timeline(False) for _ in range(CHANNELS)]
+        self.disabled_history = [Timeline(False) for _ in range(CHANNELS)]
+        self.enable_writes = [[] for _ in range(CHANNELS)]
 
     def next_index(self, channel, cycle):
         """Channel's next index in cycle; the channel must have run through cycle."""
@@ -495,9 +500,13 @@ class FrontEnd(RegisterDevice):
                     channel.count = (channel.count & ~MASK32 & INDEX_MASK) | (value & MASK32)
                 else:
                     channel.count = (channel.count & MASK32) | ((value & 0xFFFF) << 32)
+                self.next_history[channel.number].set(cycle + 1, channel.next_index())
             return True
         old_reset = channel.in_reset
+        old_running = channel.running
         channel.registers[local] = value & MASKS[local]
+        if local == DFE_CTRL and not old_reset and not channel.in_reset and old_running != channel.running:
+            self.enable_writes[channel.number].append((cycle, channel.running))
         if local == DFE_CTRL:
             if channel.in_reset and not old_reset:
                 channel.count = (channel.start_count + channel.completed) & INDEX_MASK
@@ -520,5 +529,6 @@ class FrontEnd(RegisterDevice):
                 })
                 channel.reset_since = None
             self.running_history[channel.number].set(cycle + 1, channel.running)
+            self.disabled_history[channel.number].set(cycle + 1, not channel.enabled and not channel.in_reset)
             self.next_history[channel.number].set(cycle + 1, channel.next_index())
         return True

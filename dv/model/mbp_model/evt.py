@@ -82,7 +82,7 @@ class Events(RegisterDevice):
         self.status_clears = {}
         self.status_moments = []
         self.status_cache = (0, 0, 0)
-        self.en_host = 0
+        self.en_host = Timeline(0)
         self.en_ctl = Timeline(0)
         self.guard = Timeline(0)
         self.triggers = [Trigger() for _ in range(TRIGGERS)]
@@ -98,6 +98,9 @@ class Events(RegisterDevice):
         self.pending = []
         self.starts = []
         self.stale_arms = []
+        self.arms = []
+        self.guard_blocks = set()
+        self.guard_half = set()
 
     # ------------------------------------------------------------------------
     # Interrupt status
@@ -160,17 +163,25 @@ class Events(RegisterDevice):
                     self.sticky_events.append((fire, "missed", number))
                     self.raise_event(IRQ_TRIG_MISS, fire)
                 start = Start(fire, number, stored + START_DELAY, trigger.entry, stored, index, missed)
+                start.target = trigger.index
                 trigger.pending = start
                 self.pending.append(start)
         self.decided = max(self.decided, cycle)
 
     def start_at(self, cycle):
-        """Job that starts in cycle while the controller waits, or None."""
-        self.settle(cycle)
+        """Job that starts in cycle while the controller waits, or None.
+
+        Only the decisions made by cycle are taken before the start. A sample
+        stored in cycle - 1 or cycle is decided after the start, so a trigger
+        whose start is taken here may fire on it.
+        """
+        self.settle(cycle - FIRE_DELAY)
         if not self.pending or self.pending[0].due > cycle:
+            self.settle(cycle)
             return None
         start = self.pending.pop(0)
         start.start = cycle
+        self.settle(cycle)
         self.starts.append(start)
         late = cycle - start.due
         self.job_trigger.set(cycle + 1, start.trigger)
@@ -181,6 +192,10 @@ class Events(RegisterDevice):
             self.sticky_events.append((cycle, "late", start.trigger))
             self.raise_event(IRQ_TRIG_LATE, cycle)
         return Job(start.due - 0, start.entry, start.trigger)
+
+    def irq_host(self, cycle):
+        """Level of irq_o in cycle, registered from the status and EVT_IRQ_EN_HOST of the cycle before."""
+        return bool(self.status(cycle - 1) & self.en_host.at(cycle - 1))
 
     def job_ended(self, wfi_cycle):
         self.in_job.set(wfi_cycle + 1, False)
@@ -209,6 +224,9 @@ class Events(RegisterDevice):
                 continue
             ahead = (trigger.index_history.at(cycle - GUARD_DELAY) - self.front_end.next_index(channel, cycle - GUARD_INDEX_DELAY)) & INDEX_MASK
             if not guard < ahead < HALF_RANGE:
+                self.guard_blocks.add(cycle)
+                if ahead == HALF_RANGE:
+                    self.guard_half.add(cycle)
                 return False
         return True
 
@@ -227,7 +245,7 @@ class Events(RegisterDevice):
             self.before_status(cycle)
             return True, self.status(cycle)
         if offset == EVT_IRQ_EN_HOST:
-            return True, self.en_host
+            return True, self.en_host.at(cycle)
         if offset == EVT_IRQ_EN_CTL:
             return True, self.en_ctl.at(cycle)
         if offset == EVT_GUARD:
@@ -273,7 +291,7 @@ class Events(RegisterDevice):
             self.status_clears[cycle] = self.status_clears.get(cycle, 0) | (value & IRQ_MASK)
             return True
         if offset == EVT_IRQ_EN_HOST:
-            self.en_host = value & IRQ_MASK
+            self.en_host.set(cycle + 1, value & IRQ_MASK)
             return True
         if offset == EVT_IRQ_EN_CTL:
             self.en_ctl.set(cycle + 1, value & IRQ_MASK)
@@ -316,6 +334,7 @@ class Events(RegisterDevice):
         if self.front_end is not None:
             self.front_end.advance(cycle)
         next_index = self.front_end.next_index(trigger.channel, cycle) if self.front_end else 0
+        self.arms.append((cycle, number, trigger.channel, trigger.index, next_index))
         if before(trigger.index, next_index):
             trigger.armed = False
             trigger.read_arm.set(cycle + ARM_READ_DELAY, 0)
