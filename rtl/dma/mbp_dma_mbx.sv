@@ -50,15 +50,10 @@ module mbp_dma_mbx
   end
 
   // Doorbells
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      irq_h2c_o <= 1'b0;
-      irq_c2h_o <= 1'b0;
-    end else begin
-      irq_h2c_o <= write && is_h2c_bell && bus.host;
-      irq_c2h_o <= write && is_c2h_bell && !bus.host;
-    end
-  end
+  // The bells reach the interrupt status without a register, so that a
+  // write in cycle m shows in the status from m+1.
+  assign irq_h2c_o = write && is_h2c_bell && bus.host;
+  assign irq_c2h_o = write && is_c2h_bell && !bus.host;
 
   // Read data
   always_comb begin
