@@ -88,7 +88,9 @@ products in execute and sums them in the memory stage. The divider is a
 radix-2 unit that runs a fixed 34 cycles in execute. Traps are taken in the
 memory stage, which is also where the register bus answers, so every
 exception, including a rejected ownership command, is precise. DTCM load
-data is forwarded into execute in writeback. Register-bus read data is
+data is forwarded into execute in writeback, except into a branch or JALR,
+which waits one more cycle in decode so that load data never reaches the
+fetch address in the cycle it arrives. Register-bus read data is
 only written to the register file there, because its path through the page
 multiplexer leaves no time for the ALU, so a register load costs one cycle
 more than a DTCM load.

@@ -651,7 +651,7 @@ lists the registers of one context.
      - ``CGEN_OVSF``
      - RW
      - 0
-     - Bits 8:0 code number, bits 19:16 log2 of the spreading factor (2 to 9), bits 28:20 chip counter (read returns the current one, write loads it)
+     - Bits 8:0 code number, bits 19:16 log2 of the spreading factor (every value v gives SF = 2^v, and 2 to 9 are the factors 4 to 512 of section Code generator), bits 28:20 chip counter (read returns the current one, write loads it)
    * - 0x24
      - ``CGEN_JUMP_A``
      - RW
@@ -2060,14 +2060,18 @@ its sample counter at ``DFE_COUNT``, which can be written only then. A
 output. A reset written in cycle m holds the channel from m+1, but an
 output whose step was presented in m still enters its bank in m+1 and is
 reported to the trigger unit. When RESET is written 0, the first beat
-offered in the next cycle is accepted if the channel is enabled. A channel that is out of reset but disabled holds
-``tready`` low and finishes the samples it has taken. The taps, coefficients,
+offered in the next cycle is accepted if the channel is enabled. An
+``ENABLE`` write in cycle m applies to the beat offered in m+1. A channel
+that is out of reset but disabled holds ``tready`` low and finishes the
+samples it has taken. The taps, coefficients,
 decimation and buffer registers should be written while the channel is in
 reset. ``DFE_COUNT`` reads the index of the next output that the filter
 completes. A channel entering reset keeps that index, so the outputs that
 the reset drops keep theirs and the next run continues after them unless
 ``DFE_COUNT`` is written. The trigger unit
-sees a channel as running while it is enabled and out of reset.
+sees a channel as running while it is enabled and out of reset. While a
+channel is in reset, its next index for the trigger unit is ``DFE_COUNT``,
+including a value written during the reset.
 
 Triggers
 ========
@@ -2108,7 +2112,8 @@ sample enters its bank and m the cycle of a register write.
   pulse follows in S+6 when the controller waits.
 * A trigger does not fire while its previous start is still pending. It
   stays armed and fires on a later sample, missed if that sample's index is
-  later than its own.
+  later than its own. A start pulse in cycle c still counts as pending for
+  the fire decision made in c, and no longer for decisions made after c.
 * Pending starts go in fire order, and triggers that fire in one cycle go
   in trigger-number order. Starts can follow on consecutive cycles while
   the controller waits.
