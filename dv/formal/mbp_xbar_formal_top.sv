@@ -9,7 +9,7 @@ module mbp_xbar_formal_top
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input logic core_rst_i,
+    input logic core_rst_next_i,
 
     // Register bus
     input logic              reg_req_i,
@@ -84,16 +84,30 @@ module mbp_xbar_formal_top
   end
 
   // ==========================================================================
+  // Core reset as the global page holds it
+  // ==========================================================================
+  logic core_rst_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      core_rst_q <= 1'b1;
+    end else begin
+      core_rst_q <= core_rst_next_i;
+    end
+  end
+
+  // ==========================================================================
   // Design
   // ==========================================================================
   mbp_xbar u_xbar (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .core_rst_i(core_rst_i),
-      .regbus    (regbus),
-      .own       (own),
-      .ports     (ports),
-      .banks     (banks)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .core_rst_i     (core_rst_q),
+      .core_rst_next_i(core_rst_next_i),
+      .regbus         (regbus),
+      .own            (own),
+      .ports          (ports),
+      .banks          (banks)
   );
 
 endmodule

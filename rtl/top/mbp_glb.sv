@@ -15,10 +15,12 @@ module mbp_glb
     input  logic               alu_faulted_i,
     input  logic               mac_faulted_i,
     input  logic               dma_busy_i,
-    output logic               core_rst_o
+    output logic               core_rst_o,
+    output logic               core_rst_next_o
 );
 
   logic               core_rst_q;
+  logic               core_rst_write;
   logic [PAGE_AW-1:0] offset;
   logic               known;
   logic [   XLEN-1:0] rdata_d;
@@ -42,10 +44,12 @@ module mbp_glb
   // Only the host may move the core reset
   assign bus.err = bus.req && (!known || (bus.we && (offset == GLB_CTRL) && !bus.host));
 
+  assign core_rst_write = bus.req && bus.we && bus.host && (offset == GLB_CTRL);
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       core_rst_q <= 1'b1;
-    end else if (bus.req && bus.we && bus.host && (offset == GLB_CTRL)) begin
+    end else if (core_rst_write) begin
       core_rst_q <= bus.wdata[GLB_CTRL_CORE_RST];
     end
   end
@@ -58,7 +62,10 @@ module mbp_glb
     end
   end
 
-  assign bus.rdata  = rdata_q;
+  assign bus.rdata = rdata_q;
   assign core_rst_o = core_rst_q;
+
+  // Core reset of the next cycle, for decisions registered a cycle ahead
+  assign core_rst_next_o = !rst_ni || (core_rst_write ? bus.wdata[GLB_CTRL_CORE_RST] : core_rst_q);
 
 endmodule

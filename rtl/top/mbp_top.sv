@@ -83,6 +83,7 @@ module mbp_top
   // Resets
   // ==========================================================================
   logic core_rst;
+  logic core_rst_next;
   logic core_rst_n;
 
   assign core_rst_n = rst_ni && !core_rst;
@@ -170,13 +171,14 @@ module mbp_top
       .HAS_CGEN     (HAS_CGEN),
       .HAS_BUTTERFLY(HAS_BUTTERFLY)
   ) u_glb (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .bus          (page_bus[PAGE_GLB]),
-      .alu_faulted_i(alu_faulted),
-      .mac_faulted_i(mac_faulted),
-      .dma_busy_i   (dma_busy),
-      .core_rst_o   (core_rst)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .bus            (page_bus[PAGE_GLB]),
+      .alu_faulted_i  (alu_faulted),
+      .mac_faulted_i  (mac_faulted),
+      .dma_busy_i     (dma_busy),
+      .core_rst_o     (core_rst),
+      .core_rst_next_o(core_rst_next)
   );
 
   // ==========================================================================
@@ -286,13 +288,14 @@ module mbp_top
   mbp_own_if own ();
 
   mbp_xbar u_xbar (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .core_rst_i(core_rst),
-      .regbus    (page_bus[PAGE_XBAR]),
-      .own       (own),
-      .ports     (port_bus),
-      .banks     (bank_bus)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .core_rst_i     (core_rst),
+      .core_rst_next_i(core_rst_next),
+      .regbus         (page_bus[PAGE_XBAR]),
+      .own            (own),
+      .ports          (port_bus),
+      .banks          (bank_bus)
   );
 
   mbp_mem u_mem (

@@ -9,10 +9,11 @@ module mbp_xbar
     input logic                 clk_i,
     input logic                 rst_ni,
     input logic                 core_rst_i,
+    input logic                 core_rst_next_i,
           mbp_regbus_if.slave   regbus,
           mbp_own_if.xbar       own,
-          mbp_bank_if.bank_side ports     [NUM_PORTS],
-          mbp_bank_if.port      banks     [NUM_BANKS]
+          mbp_bank_if.bank_side ports          [NUM_PORTS],
+          mbp_bank_if.port      banks          [NUM_BANKS]
 );
 
   typedef logic [SUBBLOCKS-1:0][SAMPLE_W-1:0] row_t;
@@ -68,16 +69,17 @@ module mbp_xbar
   end
 
   // ==========================================================================
-  // Bank winners, decided a cycle ahead
+  // Bank grants, decided a cycle ahead
   // ==========================================================================
 
   // The lowest-numbered port takes a bank that several ports enter at once.
-  // A second winner is kept for a core reset in the entry cycle, when the
-  // steps of the ALU and MAC ports are dropped and take no part.
+  // Under a core reset in the entry cycle the steps of the ALU and MAC ports
+  // are dropped and take no part. The grant is registered with the core
+  // reset of the next cycle, which keeps the core reset net off the bank
+  // address and enable paths.
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] winner;
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] winner_in_reset;
-  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] winner_q;
-  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] winner_in_reset_q;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] grant_q;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -96,11 +98,9 @@ module mbp_xbar
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      winner_q          <= '0;
-      winner_in_reset_q <= '0;
+      grant_q <= '0;
     end else begin
-      winner_q          <= winner;
-      winner_in_reset_q <= winner_in_reset;
+      grant_q <= core_rst_next_i ? winner_in_reset : winner;
     end
   end
 
@@ -163,7 +163,7 @@ module mbp_xbar
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_grant
-    assign grant[b] = !rst_ni ? '0 : core_rst_i ? winner_in_reset_q[b] : winner_q[b];
+    assign grant[b] = !rst_ni ? '0 : grant_q[b];
 
     for (genvar i = 0; i < NUM_PORTS; i++) begin : g_holds
       assign holds[b][i] = owner[b] == PORT_OWNER[i];

@@ -34,6 +34,7 @@ module tb_xbar;
   logic [63:0] clk_cycle;
   logic        rst_n;
   logic        core_rst;
+  logic        core_rst_next;
 
   mbp_tb_clkrst u_clkrst (
       .clk_o  (clk),
@@ -54,13 +55,14 @@ module tb_xbar;
   mbp_own_if own ();
 
   mbp_xbar u_xbar (
-      .clk_i     (clk),
-      .rst_ni    (rst_n),
-      .core_rst_i(core_rst),
-      .regbus    (regbus),
-      .own       (own),
-      .ports     (port_if),
-      .banks     (bank_if)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .core_rst_i     (core_rst),
+      .core_rst_next_i(core_rst_next),
+      .regbus         (regbus),
+      .own            (own),
+      .ports          (port_if),
+      .banks          (bank_if)
   );
 
   mbp_mem u_mem (
@@ -849,6 +851,7 @@ module tb_xbar;
       for (int i = 0; i < NUM_PORTS; i++) if (is_core(OWNER_OF[i])) release_stream(i);
     end
     core_rst <= core_rst_hold;
+    core_rst_next <= plan_core.exists(cyc + 2) ? plan_core[cyc+2] : core_rst_hold;
 
     present_steps(cyc + 1);
     present_access(cyc + 1);
@@ -1373,6 +1376,7 @@ module tb_xbar;
     rb_addr  = '0;
     rb_wdata = '0;
     core_rst = 1'b0;
+    core_rst_next = 1'b0;
     rst_n    = 1'b0;
     exp_rdata = '0;
     model_hard_reset();
