@@ -60,7 +60,7 @@ bind mbp_mem_agen mbp_agen_cover u_agen_cover (
     .step_i      (step_i),
     .open_i      (open_i),
     .circular_i  (mode_q == mbp_pkg::AMODE_CIRC),
-    .falling_i   (stride_q[mbp_pkg::STRIDE_W-1]),
+    .falling_i   (falling_q),
     .first_i     (offset_o[0]),
     .last_first_i(window_q[0])
 );

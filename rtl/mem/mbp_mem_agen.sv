@@ -18,10 +18,12 @@ module mbp_mem_agen
   // low 12 bits, which an overflow of the sum leaves intact.
   localparam int unsigned SUM_W = OFFSET_W + 3;
   localparam int unsigned LANE_W = $clog2(SUBBLOCKS);
+  localparam int unsigned UPPER_W = OFFSET_W - LANE_W;
   localparam int unsigned REV_W = 16;
 
   typedef logic signed [SUM_W-1:0] sum_t;
   typedef logic [OFFSET_W-1:0] offset_t;
+  typedef logic [UPPER_W-1:0] upper_t;
 
   typedef struct packed {
     sum_t partial;
@@ -65,9 +67,10 @@ module mbp_mem_agen
   offset_t [SUBBLOCKS-1:0] window_q;
   logic    [          2:0] skip_q;
   amode_e                  mode_q;
-  logic    [ STRIDE_W-1:0] stride_q;
-  offset_t                 cbase_q;
-  logic    [   CLEN_W-1:0] clen_q;
+  logic                    falling_q;
+  upper_t                  step_q;
+  sum_t                    limit_q;
+  upper_t                  turned_q;
   offset_t                 origin_q;
   logic    [   SPAN_W-1:0] span_q;
   logic    [   VLEN_W-1:0] index_q;
@@ -89,6 +92,20 @@ module mbp_mem_agen
   assign open_stride  = SUM_W'($signed(desc_i.stride));
   assign open_turn    = SUM_W'(desc_i.clen) ^ {SUM_W{!open_falling}};
   assign opened[0]    = desc_i.offset;
+
+  // An element crosses the buffer edge within four strides when it lies at
+  // or past open_limit (rising) or below it (falling). open_turned is four
+  // strides less one turn, in the upper offset bits.
+  sum_t   open_edge;
+  sum_t   open_limit;
+  upper_t open_length;
+  upper_t open_turned;
+
+  assign open_edge = SUM_W'(desc_i.cbase) + (open_falling ? '0 : SUM_W'(desc_i.clen));
+  assign open_limit = open_edge - (open_stride <<< 2);
+  assign open_length = desc_i.clen[OFFSET_W-1:LANE_W];
+  assign open_turned = open_falling ? desc_i.stride[UPPER_W-1:0] + open_length
+                                    : desc_i.stride[UPPER_W-1:0] - open_length;
 
   for (genvar k = 1; k < SUBBLOCKS; k++) begin : g_open
     pair_t [              1:0] candidate;
@@ -129,40 +146,25 @@ module mbp_mem_agen
   // Elements of a continued step
   // ==========================================================================
 
-  // Four strides stay within one turn of len
+  // Four strides stay within one turn of len. Four strides in the upper
+  // offset bits, the wrap bound and the turned step are registered when the
+  // stream opens, so each element takes one compare and two sums in
+  // parallel. Four strides and a turn keep the
+  // sub-block, so the lane bits come straight from the window.
   offset_t [  SUBBLOCKS-1:0] ahead;
   offset_t [2*SUBBLOCKS-1:0] reach;
   offset_t [  SUBBLOCKS-1:0] continued;
-  logic                      falling;
-  sum_t                      step4;
-  sum_t                      turn;
-
-  assign falling = stride_q[STRIDE_W-1];
-  assign step4   = SUM_W'($signed(stride_q)) <<< 2;
-  assign turn    = SUM_W'(clen_q) ^ {SUM_W{!falling}};
-
   for (genvar k = 0; k < SUBBLOCKS; k++) begin : g_ahead
-    pair_t [1:0] candidate;
-    sum_t  [1:0] sum;
-    logic  [1:0] in_buffer;
+    sum_t   element;
+    upper_t plain;
+    upper_t turned;
+    logic   wrap;
 
-    assign candidate[0] = '{partial: SUM_W'(window_q[k]), carry: step4};
-    assign candidate[1] = compress(candidate[0], turn, !falling);
-
-    for (genvar m = 0; m < 2; m++) begin : g_turn
-      sum_t from_cbase;
-
-      assign sum[m] = resolve(candidate[m]);
-      assign from_cbase = resolve(compress(candidate[m], ~SUM_W'(cbase_q), 1'b1));
-      assign in_buffer[m] = !from_cbase[SUM_W-1];
-    end
-
-    always_comb begin
-      ahead[k] = sum[0][OFFSET_W-1:0];
-      if (mode_q == AMODE_CIRC && (falling ? !in_buffer[0] : in_buffer[1])) begin
-        ahead[k] = sum[1][OFFSET_W-1:0];
-      end
-    end
+    assign element  = SUM_W'(window_q[k]);
+    assign plain    = window_q[k][OFFSET_W-1:LANE_W] + step_q;
+    assign turned   = window_q[k][OFFSET_W-1:LANE_W] + turned_q;
+    assign wrap     = (mode_q == AMODE_CIRC) && (falling_q != (element >= limit_q));
+    assign ahead[k] = {wrap ? turned : plain, window_q[k][LANE_W-1:0]};
   end
 
   assign reach = {ahead, window_q};
@@ -195,26 +197,28 @@ module mbp_mem_agen
   // ==========================================================================
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      window_q <= '0;
-      skip_q   <= '0;
-      mode_q   <= AMODE_LINEAR;
-      stride_q <= '0;
-      cbase_q  <= '0;
-      clen_q   <= '0;
-      origin_q <= '0;
-      span_q   <= '0;
-      index_q  <= '0;
+      window_q  <= '0;
+      skip_q    <= '0;
+      mode_q    <= AMODE_LINEAR;
+      falling_q <= 1'b0;
+      step_q    <= '0;
+      limit_q   <= '0;
+      turned_q  <= '0;
+      origin_q  <= '0;
+      span_q    <= '0;
+      index_q   <= '0;
     end else if (step_i) begin
       window_q <= current;
       skip_q   <= count_i;
       if (open_i) begin
-        mode_q   <= desc_i.mode;
-        stride_q <= desc_i.stride;
-        cbase_q  <= desc_i.cbase;
-        clen_q   <= desc_i.clen;
-        origin_q <= desc_i.offset;
-        span_q   <= desc_i.span;
-        index_q  <= VLEN_W'(count_i);
+        mode_q    <= desc_i.mode;
+        falling_q <= open_falling;
+        step_q    <= desc_i.stride[UPPER_W-1:0];
+        limit_q   <= open_limit;
+        turned_q  <= open_turned;
+        origin_q  <= desc_i.offset;
+        span_q    <= desc_i.span;
+        index_q   <= VLEN_W'(count_i);
       end else begin
         index_q <= index_q + VLEN_W'(count_i);
       end
