@@ -79,6 +79,7 @@ module mbp_xbar
   // address and enable paths.
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] winner;
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] winner_in_reset;
+  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] grant_next;
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] grant_q;
 
   always_comb begin
@@ -96,11 +97,27 @@ module mbp_xbar
     end
   end
 
+  assign grant_next = core_rst_next_i ? winner_in_reset : winner;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       grant_q <= '0;
     end else begin
-      grant_q <= core_rst_next_i ? winner_in_reset : winner;
+      grant_q <= grant_next;
+    end
+  end
+
+  // The descriptor multiplexer has a grant copy of its own, so that its
+  // select reaches only the descriptor bits. It needs no hard reset gate,
+  // because no bank takes a step then. The copy carries keep because
+  // synthesis otherwise joins equal registers.
+  (* keep *) logic [NUM_BANKS-1:0][NUM_PORTS-1:0] desc_grant_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      desc_grant_q <= '0;
+    end else begin
+      desc_grant_q <= grant_next;
     end
   end
 
@@ -209,7 +226,7 @@ module mbp_xbar
         bank_count[b] = bank_count[b] | ({3{grant[b][i]}} & in_count_q[i]);
         open          = open | (grant[b][i] & in_open_q[i]);
         open_allow    = open_allow | ({$bits(allow_e) {grant[b][i]}} & in_allow_q[i]);
-        desc          = desc | ({$bits(stream_desc_t) {grant[b][i]}} & in_desc_q[i]);
+        desc          = desc | ({$bits(stream_desc_t) {desc_grant_q[b][i]}} & in_desc_q[i]);
         wdata         = wdata | ({$bits(row_t) {grant[b][i]}} & in_wdata_q[i]);
       end
     end
