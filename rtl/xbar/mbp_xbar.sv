@@ -73,14 +73,11 @@ module mbp_xbar
   // ==========================================================================
 
   // The lowest-numbered port takes a bank that several ports enter at once.
-  // Under a core reset in the entry cycle the steps of the ALU and MAC ports
-  // are dropped and take no part. The grant is registered with the core
-  // reset of the next cycle, which keeps the core reset net off the bank
-  // address and enable paths.
+  // Under the core reset of the entry cycle no ALU or MAC port takes part.
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] winner;
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] winner_in_reset;
-  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] grant_next;
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] grant_q;
+  (* keep *)logic [NUM_BANKS-1:0][NUM_PORTS-1:0] desc_grant_q;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
@@ -97,27 +94,13 @@ module mbp_xbar
     end
   end
 
-  assign grant_next = core_rst_next_i ? winner_in_reset : winner;
-
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      grant_q <= '0;
-    end else begin
-      grant_q <= grant_next;
-    end
-  end
-
-  // The descriptor multiplexer has a grant copy of its own, so that its
-  // select reaches only the descriptor bits. It needs no hard reset gate,
-  // because no bank takes a step then. The copy carries keep because
-  // synthesis otherwise joins equal registers.
-  (* keep *) logic [NUM_BANKS-1:0][NUM_PORTS-1:0] desc_grant_q;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
+      grant_q      <= '0;
       desc_grant_q <= '0;
     end else begin
-      desc_grant_q <= grant_next;
+      grant_q      <= core_rst_next_i ? winner_in_reset : winner;
+      desc_grant_q <= core_rst_next_i ? winner_in_reset : winner;
     end
   end
 
@@ -226,6 +209,9 @@ module mbp_xbar
         bank_count[b] = bank_count[b] | ({3{grant[b][i]}} & in_count_q[i]);
         open          = open | (grant[b][i] & in_open_q[i]);
         open_allow    = open_allow | ({$bits(allow_e) {grant[b][i]}} & in_allow_q[i]);
+        // The descriptor select has a grant copy of its own, without the hard
+        // reset gate, so that it reaches only the descriptor bits. The copy
+        // carries keep because synthesis otherwise joins equal registers.
         desc          = desc | ({$bits(stream_desc_t) {desc_grant_q[b][i]}} & in_desc_q[i]);
         wdata         = wdata | ({$bits(row_t) {grant[b][i]}} & in_wdata_q[i]);
       end
