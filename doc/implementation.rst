@@ -379,6 +379,53 @@ The worst path that starts in the controller ends in the code generator
 (``mem_valid_q`` to ``prep_b_q`` of ``mbp_cgen``, +68.5 ps), so it counts
 for that unit.
 
+The worst paths of the memory end at the macro address and enable pins
+in the cycle in which a step enters its bank. They started at the core
+reset register of the global page, whose net reaches most of the design
+and selected the bank grants, and at the stride register of an address
+generator, whose sign picked each element's wrap after a three-operand
+sum. Three changes take both registers off these paths. The cycle in which
+a step enters its bank is unchanged.
+
+- The crossbar registers the grant of each bank when the step is presented,
+  with the core reset that the next cycle will have, which the global page
+  gives (``core_rst_next_o``).
+- A copy of the grant registers, marked to be kept, drives only the
+  descriptor multiplexer, so that the descriptor reaches the address
+  generator without the fanout of the write data and request selects.
+- An address generator registers four strides, the bound past which four
+  strides cross the buffer edge and four strides less one turn when a
+  stream opens. An element of a continued step then takes one compare and
+  two sums in parallel, and its lane bits come straight from the window.
+
+The table below gives the worst slack of the memory and the crossbar from
+``make synth`` and ``make synth SYNTH_BUILD=min`` on the RTL of commit
+``2b37e6c``, before the changes, and of commit ``d2a4989``, after them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - Unit
+     - Default build, before
+     - Default build, after
+     - Minimal build, before
+     - Minimal build, after
+   * - mbp_mem
+     - +163.5 ps
+     - +380.5 ps
+     - -40.1 ps
+     - +144.2 ps
+   * - mbp_xbar
+     - +216.9 ps
+     - +533.3 ps
+     - +46.5 ps
+     - +555.3 ps
+
+In both builds the worst memory path now runs from the descriptor grant
+copy through the wrap compare of an opening step to a macro enable (34
+levels in the minimal build).
+
 Layout Results
 ==============
 
