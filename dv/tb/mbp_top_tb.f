@@ -36,6 +36,9 @@ dv/bind/mbp_dma_bind.sv
 dv/bind/mbp_dfe_chk.sv
 dv/bind/mbp_dfe_cover.sv
 dv/bind/mbp_dfe_bind.sv
+dv/formal/mbp_dfe_ref.sv
+dv/bind/mbp_dfe_formal_sva.sv
+dv/bind/mbp_dfe_formal_bind.sv
 dv/bind/mbp_evt_chk.sv
 dv/bind/mbp_evt_cover.sv
 dv/bind/mbp_evt_bind.sv

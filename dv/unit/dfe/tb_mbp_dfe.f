@@ -10,4 +10,7 @@ dv/tb/mbp_tb_pkg.sv
 dv/bind/mbp_dfe_chk.sv
 dv/bind/mbp_dfe_cover.sv
 dv/bind/mbp_dfe_bind.sv
+dv/formal/mbp_dfe_ref.sv
+dv/bind/mbp_dfe_formal_sva.sv
+dv/bind/mbp_dfe_formal_bind.sv
 dv/unit/dfe/tb_mbp_dfe.sv

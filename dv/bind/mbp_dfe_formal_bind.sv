@@ -1,0 +1,28 @@
+// ============================================================================
+// mbp_dfe_formal_bind.sv  Binds the front-end store proof assertions for simulation
+// ============================================================================
+
+bind mbp_dfe_chan mbp_dfe_formal_sva u_dfe_formal_sva (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .cfg_i          (cfg_i),
+    .count_lo_we_i  (count_lo_we_i),
+    .count_hi_we_i  (count_hi_we_i),
+    .count_wdata_i  (count_wdata_i),
+    .count_i        (count_o),
+    .tvalid_i       (tvalid_i),
+    .tready_i       (tready_o),
+    .owner_i        (own.owner),
+    .pending_i      (own.pending),
+    .pending_owner_i(own.pending_owner),
+    .req_i          (port.req),
+    .open_i         (port.open),
+    .write_i        (port.write),
+    .bank_i         (port.bank),
+    .offset_i       (port.desc.offset),
+    .count_step_i   (port.count),
+    .stored_i       (stored_o),
+    .stored_index_i (stored_index_o),
+    .overrun_i      (overrun_o),
+    .lost_index_i   (lost_index_o)
+);

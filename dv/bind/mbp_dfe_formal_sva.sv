@@ -1,0 +1,170 @@
+// ============================================================================
+// mbp_dfe_formal_sva.sv  Front-end store proof properties as concurrent assertions
+// ============================================================================
+
+module mbp_dfe_formal_sva
+  import mbp_pkg::*;
+  import mbp_dfe_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Configuration and counter
+    input dfe_cfg_t            cfg_i,
+    input logic                count_lo_we_i,
+    input logic                count_hi_we_i,
+    input logic     [XLEN-1:0] count_wdata_i,
+    input index_t              count_i,
+
+    // Antenna input
+    input logic tvalid_i,
+    input logic tready_i,
+
+    // Ownership in effect
+    input owner_e [NUM_BANKS-1:0] owner_i,
+    input logic   [NUM_BANKS-1:0] pending_i,
+    input owner_e                 pending_owner_i,
+
+    // Buffer write step
+    input logic                req_i,
+    input logic                open_i,
+    input logic                write_i,
+    input logic [  BANK_W-1:0] bank_i,
+    input logic [OFFSET_W-1:0] offset_i,
+    input logic [         2:0] count_step_i,
+
+    // Trigger report and overrun
+    input logic   stored_i,
+    input index_t stored_index_i,
+    input logic   overrun_i,
+    input index_t lost_index_i
+);
+
+  // ==========================================================================
+  // Reference, watching every output it can
+  // ==========================================================================
+  logic   [NUM_BANKS-1:0] fe_next;
+  logic                   running;
+  logic                   in_lost;
+  logic                   present;
+  logic   [   BANK_W-1:0] present_bank;
+  logic                   out_lost;
+  logic                   overrun;
+  index_t                 count;
+  index_t                 accept_count;
+  logic                   watch_present;
+  logic                   watch_stored;
+  logic                   watch_lost;
+  index_t                 watch_index;
+  logic   [   BANK_W-1:0] watch_bank;
+  logic   [ OFFSET_W-1:0] watch_offset;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic   [          4:0] watch_age;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_fe_next
+    assign fe_next[b] = pending_i[b] ? (pending_owner_i == OWNER_FE) : (owner_i[b] == OWNER_FE);
+  end
+
+  mbp_dfe_ref u_ref (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .cfg_i          (cfg_i),
+      .count_lo_we_i  (count_lo_we_i),
+      .count_hi_we_i  (count_hi_we_i),
+      .count_wdata_i  (count_wdata_i),
+      .tvalid_i       (tvalid_i),
+      .fe_next_i      (fe_next),
+      .pick_i         (1'b1),
+      .running_o      (running),
+      .in_lost_o      (in_lost),
+      .present_o      (present),
+      .present_bank_o (present_bank),
+      .out_lost_o     (out_lost),
+      .overrun_o      (overrun),
+      .count_o        (count),
+      .accept_count_o (accept_count),
+      .watch_present_o(watch_present),
+      .watch_stored_o (watch_stored),
+      .watch_lost_o   (watch_lost),
+      .watch_index_o  (watch_index),
+      .watch_bank_o   (watch_bank),
+      .watch_offset_o (watch_offset),
+      .watch_age_o    (watch_age)
+  );
+
+  // ==========================================================================
+  // Input rule
+  // ==========================================================================
+  config_held_while_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !cfg_i.reset |-> $stable(cfg_i.first_bank) && $stable(cfg_i.second_bank) &&
+                       $stable(cfg_i.seg_log2) && $stable(cfg_i.base) &&
+                       ($past(cfg_i.reset) || $stable(cfg_i.decim_log2)))
+  else $error("dfe: buffer or decimation setting changed out of channel reset");
+
+  // ==========================================================================
+  // Antenna input and reset
+  // ==========================================================================
+  ready_while_running :
+  assert property (@(posedge clk_i) tready_i == running)
+  else $error("dfe: tready differs from enabled and out of reset");
+
+  no_step_in_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(req_i && cfg_i.reset))
+  else $error("dfe: step presented in channel reset");
+
+  count_reads_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) count_i == count)
+  else $error("dfe: sample counter is not the index of the next output");
+
+  // ==========================================================================
+  // Buffer writes
+  // ==========================================================================
+  one_sample_write :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_i |-> open_i && write_i && (count_step_i == 3'd1))
+  else $error("dfe: step is not an opening write of one sample");
+
+  step_when_due :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i == present)
+  else $error("dfe: step presented %s its due cycle", req_i ? "outside" : "missing in");
+
+  step_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |-> bank_i == present_bank)
+  else $error("dfe: step into bank %0d, expected %0d", bank_i, present_bank);
+
+  step_into_fe_bank :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |=> owner_i[$past(bank_i)] == OWNER_FE)
+  else $error("dfe: step entered a bank that FE does not hold");
+
+  stored_on_entry :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stored_i == $past(req_i))
+  else $error("dfe: stored report differs from the step entering its bank");
+
+  watch_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      watch_present |-> bank_i == watch_bank && offset_i == watch_offset)
+  else $error("dfe: index %0h stored at bank %0d offset %0h, expected bank %0d offset %0h",
+                watch_index, bank_i, offset_i, watch_bank, watch_offset);
+
+  watch_index_stored :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watch_stored |-> stored_index_i == watch_index)
+  else $error("dfe: stored index %0h, expected %0h", stored_index_i, watch_index);
+
+  // ==========================================================================
+  // Overruns
+  // ==========================================================================
+  overrun_when_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) overrun_i == overrun)
+  else $error("dfe: overrun %0b, expected %0b", overrun_i, overrun);
+
+  lost_output_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) watch_lost |-> lost_index_i == watch_index)
+  else $error("dfe: lost output index %0h, expected %0h", lost_index_i, watch_index);
+
+  lost_input_index :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_lost && !out_lost |-> lost_index_i == accept_count)
+  else $error("dfe: lost input index %0h, expected %0h", lost_index_i, accept_count);
+
+endmodule
