@@ -94,13 +94,29 @@ module mbp_dfe_formal_sva
   );
 
   // ==========================================================================
-  // Input rule
+  // Input rules
   // ==========================================================================
+  logic [OFFSET_W-1:0] seg_mask;
+
+  assign seg_mask = OFFSET_W'((1 << cfg_i.seg_log2) - 1);
+
+  base_on_segment :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !cfg_i.reset |-> (cfg_i.base & seg_mask) == '0)
+  else $error("dfe: buffer base %0h is not a multiple of the segment length", cfg_i.base);
+
+  dfe_cfg_t cfg_q;
+  logic     buffer_held;
+  logic     decim_held;
+
+  always_ff @(posedge clk_i) cfg_q <= cfg_i;
+
+  assign buffer_held = (cfg_i.first_bank == cfg_q.first_bank) &&
+      (cfg_i.second_bank == cfg_q.second_bank) && (cfg_i.seg_log2 == cfg_q.seg_log2) &&
+      (cfg_i.base == cfg_q.base);
+  assign decim_held = cfg_q.reset || (cfg_i.decim_log2 == cfg_q.decim_log2);
+
   config_held_while_running :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !cfg_i.reset |-> $stable(cfg_i.first_bank) && $stable(cfg_i.second_bank) &&
-                       $stable(cfg_i.seg_log2) && $stable(cfg_i.base) &&
-                       ($past(cfg_i.reset) || $stable(cfg_i.decim_log2)))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !cfg_i.reset |-> buffer_held && decim_held)
   else $error("dfe: buffer or decimation setting changed out of channel reset");
 
   // ==========================================================================
@@ -135,7 +151,9 @@ module mbp_dfe_formal_sva
   else $error("dfe: step into bank %0d, expected %0d", bank_i, present_bank);
 
   step_into_fe_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |=> owner_i[$past(bank_i)] == OWNER_FE)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |=> owner_i[$past(
+      bank_i
+  )] == OWNER_FE)
   else $error("dfe: step entered a bank that FE does not hold");
 
   stored_on_entry :
@@ -145,8 +163,15 @@ module mbp_dfe_formal_sva
   watch_address :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       watch_present |-> bank_i == watch_bank && offset_i == watch_offset)
-  else $error("dfe: index %0h stored at bank %0d offset %0h, expected bank %0d offset %0h",
-                watch_index, bank_i, offset_i, watch_bank, watch_offset);
+  else
+    $error(
+        "dfe: index %0h stored at bank %0d offset %0h, expected bank %0d offset %0h",
+        watch_index,
+        bank_i,
+        offset_i,
+        watch_bank,
+        watch_offset
+    );
 
   watch_index_stored :
   assert property (@(posedge clk_i) disable iff (!rst_ni) watch_stored |-> stored_index_i == watch_index)

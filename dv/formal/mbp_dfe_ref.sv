@@ -23,23 +23,23 @@ module mbp_dfe_ref
     input logic pick_i,
 
     // Expected channel behaviour
-    output logic              running_o,
-    output logic              in_lost_o,
-    output logic              present_o,
-    output logic [BANK_W-1:0] present_bank_o,
-    output logic              out_lost_o,
-    output logic              overrun_o,
-    output index_t            count_o,
-    output index_t            accept_count_o,
+    output logic                running_o,
+    output logic                in_lost_o,
+    output logic                present_o,
+    output logic   [BANK_W-1:0] present_bank_o,
+    output logic                out_lost_o,
+    output logic                overrun_o,
+    output index_t              count_o,
+    output index_t              accept_count_o,
 
     // Watched output
-    output logic                watch_present_o,
-    output logic                watch_stored_o,
-    output logic                watch_lost_o,
-    output index_t              watch_index_o,
-    output logic [  BANK_W-1:0] watch_bank_o,
-    output logic [OFFSET_W-1:0] watch_offset_o,
-    output logic [         4:0] watch_age_o
+    output logic                  watch_present_o,
+    output logic                  watch_stored_o,
+    output logic                  watch_lost_o,
+    output index_t                watch_index_o,
+    output logic   [  BANK_W-1:0] watch_bank_o,
+    output logic   [OFFSET_W-1:0] watch_offset_o,
+    output logic   [         4:0] watch_age_o
 );
 
   localparam int unsigned READY_STAGE = 9;
@@ -57,19 +57,19 @@ module mbp_dfe_ref
   // ==========================================================================
   // Input side
   // ==========================================================================
-  logic                   clear;
-  logic                   beat;
-  logic                   in_push;
-  logic                   new_completes;
-  logic                   take;
-  logic                   take_completes;
-  logic [            2:0] in_level_q;
-  logic [   IN_DEPTH-1:0] in_flags_q;
-  logic [            2:0] in_level_pop;
-  logic [   IN_DEPTH-1:0] in_flags_pop;
-  logic [    PHASE_W-1:0] phase_q;
-  logic [    PHASE_W-1:0] phase_mask;
-  logic [            2:0] busy_q;
+  logic                 clear;
+  logic                 beat;
+  logic                 in_push;
+  logic                 new_completes;
+  logic                 take;
+  logic                 take_completes;
+  logic [          2:0] in_level_q;
+  logic [ IN_DEPTH-1:0] in_flags_q;
+  logic [          2:0] in_level_pop;
+  logic [ IN_DEPTH-1:0] in_flags_pop;
+  logic [  PHASE_W-1:0] phase_q;
+  logic [  PHASE_W-1:0] phase_mask;
+  logic [          2:0] busy_q;
   logic [READY_STAGE:0] pipe_q;
 
   assign clear          = cfg_i.reset;
@@ -179,7 +179,7 @@ module mbp_dfe_ref
       pipe_q <= {pipe_q[READY_STAGE-1:0], take_completes};
 
       out_level_q <= out_level_pop + 4'(out_push);
-      out_odd_q   <= out_odd_pop;
+      out_odd_q <= out_odd_pop;
       if (out_push) begin
         out_odd_q[out_level_pop[2:0]] <= ready_odd;
       end
@@ -192,25 +192,26 @@ module mbp_dfe_ref
   // ==========================================================================
   // Watched output
   // ==========================================================================
-  watch_e               watch_q;
-  logic   [        3:0] watch_pos_q;
-  logic   [        3:0] watch_stage_q;
-  index_t               watch_index_q;
-  logic   [        4:0] watch_age_q;
-  logic                 watch_ready;
+  watch_e                watch_q;
+  logic   [         3:0] watch_pos_q;
+  logic   [         3:0] watch_stage_q;
+  index_t                watch_index_q;
+  logic   [         4:0] watch_age_q;
+  logic                  watch_ready;
+  logic                  watch_at_head;
   logic   [OFFSET_W-1:0] seg_mask;
 
   assign watch_ready = (watch_q == W_FILTER) && (watch_stage_q == 4'(READY_STAGE)) && ready;
-  assign watch_present_o = present_o && (((watch_q == W_OUTPUT) && (watch_pos_q == '0)) ||
-                                         (watch_ready && (out_level_q == '0)));
+  assign watch_at_head = (watch_q == W_OUTPUT) && (watch_pos_q == '0);
+  assign watch_present_o = present_o && (watch_at_head || (watch_ready && (out_level_q == '0)));
   assign watch_stored_o = watch_q == W_ENTER;
-  assign watch_lost_o   = (watch_q == W_LOST) && !clear;
+  assign watch_lost_o = (watch_q == W_LOST) && !clear;
 
-  assign seg_mask       = OFFSET_W'((1 << cfg_i.seg_log2) - 1);
-  assign watch_index_o  = watch_index_q;
-  assign watch_bank_o   = watch_index_q[cfg_i.seg_log2] ? cfg_i.second_bank : cfg_i.first_bank;
+  assign seg_mask = OFFSET_W'((1 << cfg_i.seg_log2) - 1);
+  assign watch_index_o = watch_index_q;
+  assign watch_bank_o = watch_index_q[cfg_i.seg_log2] ? cfg_i.second_bank : cfg_i.first_bank;
   assign watch_offset_o = cfg_i.base + (watch_index_q[OFFSET_W-1:0] & seg_mask);
-  assign watch_age_o    = watch_age_q;
+  assign watch_age_o = watch_age_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
