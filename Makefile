@@ -179,7 +179,7 @@ model:
 # ----------------------------------------------------------------------------
 
 FORMAL_DIR      = $(BUILD_DIR)/formal
-FORMAL_TARGETS := xbar vseq evt
+FORMAL_TARGETS := xbar vseq evt dfe
 FORMAL_TASKS   := prove cover
 
 .PHONY: formal

@@ -4,13 +4,14 @@ Marbach-BBP Formal Proofs
 
 .. sectnum::
 
-Three units carry properties that simulation checks poorly: the crossbar's
+Four units carry properties that simulation checks poorly: the crossbar's
 ownership table and read returns, the vector queue of the ALU cluster
-sequencer, and the job start of the trigger unit. Each is proved with
-SymbiYosys on the RTL as it is built, at full size, because none of these
-units has a size parameter (8 banks, 9 ports, a queue of 4 entries and 16
-triggers). ``make formal`` runs every proof file in ``dv/formal`` and
-fails when a proof or a reachability check fails.
+sequencer, the job start of the trigger unit and the buffer writes of a
+front-end channel. Each is proved with SymbiYosys on the RTL as it is
+built, at full size, because none of these units has a size parameter (8
+banks, 9 ports, a queue of 4 entries, 16 triggers, and FIFOs of 4 and 8
+entries). ``make formal`` runs every proof file in ``dv/formal`` and fails
+when a proof or a reachability check fails.
 
 Proof set-up
 ============
@@ -22,9 +23,10 @@ immediate assertions, which the proof tools accept. Its assumptions only
 hold inputs to their legal protocol. Hard reset is asserted in the first
 cycle and released for the rest of every trace, so a hard reset in mid-run
 is not proved. The same properties run in
-simulation as concurrent assertions, in ``dv/bind/mbp_xbar_formal_sva.sv``
-and ``dv/bind/mbp_vseq_formal_sva.sv`` for the crossbar and the sequencer,
-and in the trigger unit's own checker ``dv/bind/mbp_evt_chk.sv``.
+simulation as concurrent assertions, in ``dv/bind/mbp_xbar_formal_sva.sv``,
+``dv/bind/mbp_vseq_formal_sva.sv`` and ``dv/bind/mbp_dfe_formal_sva.sv``
+for the crossbar, the sequencer and the front-end channel, and in the
+trigger unit's own checker ``dv/bind/mbp_evt_chk.sv``.
 
 Every proof file has two tasks. The prove task proves the assertions, and
 the cover task shows that the cases the assertions talk about are reached,
@@ -44,21 +46,26 @@ project machine, measured while other jobs loaded it.
    * - ``mbp_xbar.sby``
      - k-induction, depth 6 (yices)
      - Unbounded
-     - 20 s
-     - 9 s
+     - 147 s
+     - 34 s
    * - ``mbp_vseq.sby``
      - Property-directed reachability (abc pdr)
      - Unbounded
-     - 27 s
-     - 1 s
+     - 123 s
+     - 7 s
    * - ``mbp_evt.sby``
      - Property-directed reachability (abc pdr)
      - Unbounded
-     - 15 s
-     - 15 s
+     - 59 s
+     - 41 s
+   * - ``mbp_dfe.sby``
+     - k-induction, depth 1 (yices)
+     - Unbounded
+     - 43 s
+     - 45 s
 
-The induction depth of the crossbar proof only sets how far back the step
-looks. The proof holds for traces of any length.
+The induction depth of the crossbar and front-end proofs only sets how far
+back the step looks. The proofs hold for traces of any length.
 
 Crossbar
 ========
@@ -202,3 +209,122 @@ Left out
 The proof does not cover start timing and lateness, the order among
 pending starts, arming, the stale and missed bits, the interrupt guard or
 the interrupt controller.
+
+Front-end channel
+=================
+
+Harness
+-------
+
+One channel (``mbp_dfe_chan``) is proved. The two channels of ``mbp_dfe``
+are two instances of it and share only the register page. The filter's
+result is cut to a free value in the proof script, so the proof covers the
+channel's timing, indices, buffer addresses and overruns but not the sample
+values. The filter's slot counter and output pipeline stay in the model.
+
+The antenna input, the filter taps and coefficients, the channel's enable
+and reset, and the counter preset writes are free in every cycle, and every
+decimation (1, 2, 4 and 8) and segment length is allowed. The proof assumes
+only the programming rules of the interface specification (section Front
+end): the banks, segment length and base are written while the channel is
+in reset, the decimation also in the write that ends the reset, and the base
+is a multiple of the segment length. The harness holds the owner table in
+effect as a register that takes each pending change in the next cycle, with
+the pending bits and the pending owner free, so FE gains and loses any bank
+in any cycle.
+
+The properties compare the channel with a reference model
+(``dv/formal/mbp_dfe_ref.sv``) written from the sections Channel timing,
+Buffer and Channel control of the interface specification. It counts the
+input FIFO level and which entries complete an output, the decimation phase,
+the filter's busy cycles, the outputs in the 11-cycle filter pipeline, and
+the output FIFO level with the segment of each waiting output, which gives
+its bank. A free input picks one accepted input beat that completes an
+output, and the model follows that output to its store or its loss with the
+index it must have. Because the pick is free, a property about the watched
+output holds for every output.
+
+Properties
+----------
+
+The table below lists the front-end channel properties. A step presented in
+cycle p enters its bank in cycle p+1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Property
+     - Statement
+   * - ``ready_while_running``
+     - ``tready`` is high exactly while the channel is enabled and out of channel and hard reset
+   * - ``no_step_in_reset``
+     - No step is presented while the channel is in reset
+   * - ``count_reads_next``
+     - The sample counter is the index of the next output that the filter completes
+   * - ``one_sample_write``
+     - Every step is a write of one sample that opens a stream
+   * - ``step_when_due``
+     - A step is presented exactly when the model lets the oldest ready output enter its bank in the next cycle
+   * - ``step_bank``
+     - The step goes to the bank that the model gives for that output
+   * - ``step_into_fe_bank``
+     - A step enters its bank only while FE is the owner in effect
+   * - ``stored_on_entry``
+     - A stored sample is reported to the trigger unit exactly in the cycle its step enters the bank
+   * - ``watch_address``
+     - The watched output of index n goes to offset base + (n mod len) of the first bank when floor(n / len) is even and of the second when it is odd
+   * - ``watch_index_stored``
+     - The index reported for the watched output is n0 + k, counted by the model from the counter preset
+   * - ``overrun_when_lost``
+     - The overrun is raised exactly in the cycle of a lost input beat and in the ready cycle of a lost output
+   * - ``lost_output_index``
+     - A lost watched output reports its own index
+   * - ``lost_input_index``
+     - A lost input beat reports the index of the first output completed by an input accepted after it, unless an output is lost in the same cycle
+
+``step_when_due`` ties every step to exactly one output of the model, and
+the watched properties check the index and address of whichever output is
+picked. Together they show that each output is stored exactly once, in index
+order and at its own address, or is reported as lost, and that no output is
+stored later than the rule of section Channel timing allows. With an idle
+filter and a bank that FE holds, that is 12 cycles after the completing
+beat.
+
+The step is checked by induction, which needs lemmas on the channel's own
+state. They tie the model to the internal signals listed below and are not
+run in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Internal signals
+     - Lemma
+   * - ``u_in_fifo.count_q``, ``read_ptr_q``, ``write_ptr_q``, ``entries_q``
+     - Input FIFO level and which entries complete an output
+   * - ``phase_q``, ``accept_count_q``, ``front_q``
+     - Decimation phase and the counters of accepted and arriving outputs
+   * - ``u_fir.slot_q``, ``a_active_q``, ``a_last_q``, ``b_last_q``, ``c_last_q``, ``d_last_q``, ``e_valid_q``
+     - Filter busy cycles and outputs in the pipeline
+   * - ``u_out_fifo.count_q``, ``read_ptr_q``, ``write_ptr_q``, ``entries_q``
+     - Output FIFO level, and the bank, offset and index of each waiting output
+   * - ``out_lost_q``, ``out_lost_index_q``
+     - Lost output report
+
+The offset lemma is written bit by bit (the bits under the segment mask
+follow the index and the others equal the base), which needs the base to be
+a multiple of the segment length. Written with an adder, the induction step
+did not finish in the time that CI allows.
+
+Left out
+--------
+
+The proof does not cover the sample values, the register page (the sticky
+overrun bit, the first lost index in ``DFE_LOST`` and the interrupt), the
+next index reported to the trigger unit, a hard reset in mid-run, and two
+channels that name one bank. A disabled channel is only checked to hold
+``tready`` low, because it still finishes the samples it has taken. When the
+channel is put in reset in the ready cycle of a lost output, the model
+raises no overrun, because the reset drops that output, which the interface
+specification does not state.
