@@ -291,9 +291,15 @@ stored later than the rule of section Channel timing allows. With an idle
 filter and a bank that FE holds, that is 12 cycles after the completing
 beat.
 
-The step is checked by induction, which needs lemmas on the channel's own
-state. They tie the model to the internal signals listed below and are not
-run in simulation.
+In simulation the same model runs in ``dv/bind/mbp_dfe_formal_sva.sv``,
+which watches the next completing beat as soon as the last watched output is
+stored, lost or dropped, and checks the input rules as assertions
+(``base_on_segment`` and ``config_held_while_running``).
+
+The properties name only the channel's ports. The induction step also needs
+lemmas on the channel's own state, which tie the model to the internal
+signals listed below. The lemmas are proof aids and are not run in
+simulation.
 
 .. list-table::
    :header-rows: 1
