@@ -42,6 +42,9 @@ module mbp_dfe_ref
     output logic   [         4:0] watch_age_o
 );
 
+  // A completing input taken in cycle u keeps the filter busy until u+5. Its
+  // output is presented from u+10, in the last pipeline stage, and enters its
+  // bank one cycle later.
   localparam int unsigned READY_STAGE = 9;
   localparam logic [2:0] BUSY_AFTER_TAKE = 3'd5;
 
