@@ -2038,7 +2038,7 @@ The details below fix the overrun cases.
   when the input FIFO still holds inputs that complete outputs.
 * When an output and an input beat are lost in one cycle, ``DFE_LOST``
   records the index of the output, which is the lower one.
-* An output whose ready cycle is the first cycle of a channel reset is
+* An output whose ready cycle falls in a channel reset is
   dropped by the reset and raises no overrun.
 
 Buffer
