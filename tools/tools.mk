@@ -59,6 +59,23 @@ COVERAGE_RUN   := {build}/obj/sim +verilator+seed+{seed} +verilator+coverage+fil
 COVERAGE_MERGE := verilator_coverage --write {merged} --write-info {info} {inputs}
 
 # ----------------------------------------------------------------------------
+# Gate-level simulation
+# ----------------------------------------------------------------------------
+# Templates as for the tests. The netlist GLS_NETLIST runs in four states from
+# unknown values with the kit's cell models. Their specify blocks are left
+# out, so the run has no delays and no timing checks.
+
+GLS_CELL_MODELS = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
+                      asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+                      asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
+                      asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+
+GLS_BUILD = poppy sim --lint-only -nospecify -f {files} $(GLS_NETLIST) $(GLS_CELL_MODELS) \
+                --top {top} {params} {defines}
+GLS_RUN   = poppy sim -nospecify --cache {build}/cache --stop-after-errors 20 -f {files} \
+                $(GLS_NETLIST) $(GLS_CELL_MODELS) --top {top} --seed {seed} {params} {defines} {plusargs}
+
+# ----------------------------------------------------------------------------
 # Synthesis
 # ----------------------------------------------------------------------------
 # $(1) file list, $(2) top, $(3) parameters as NAME=VALUE, $(4) output folder,
