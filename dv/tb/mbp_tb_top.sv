@@ -101,10 +101,13 @@ module tb #(
   // ==========================================================================
   // Block under test
   // ==========================================================================
+  // A synthesized netlist has no parameters, and its build is fixed
   mbp_top #(
+`ifndef MBP_GLS
       .HAS_DFE      (HAS_DFE),
       .HAS_CGEN     (HAS_CGEN),
       .HAS_BUTTERFLY(HAS_BUTTERFLY)
+`endif
   ) dut (
       .clk_i               (clk),
       .rst_ni              (rst_n),
@@ -403,11 +406,35 @@ module tb #(
   logic [11:0] dma_page_offset;
   logic [31:0] dma_page_wdata;
 
+`ifndef MBP_GLS
   assign core_in_reset = dut.core_rst;
   assign dma_busy = dut.u_dma.busy_o;
   assign dma_page_write = dut.page_bus[mbp_pkg::PAGE_DMA].req && dut.page_bus[mbp_pkg::PAGE_DMA].we;
   assign dma_page_offset = dut.page_bus[mbp_pkg::PAGE_DMA].addr[11:0];
   assign dma_page_wdata = dut.page_bus[mbp_pkg::PAGE_DMA].wdata;
+`else
+  // The netlist keeps the units' ports but flattens the register page
+  // interface into one port a bit. Synthesis removes the data bits that the
+  // DMA never reads, so only START and ABORT are taken.
+  assign core_in_reset = dut.u_glb.core_rst_o;
+  assign dma_busy = dut.u_dma.busy_o;
+  assign dma_page_write = dut.u_dma.\reg_bus.req && dut.u_dma.\reg_bus.we ;
+  assign dma_page_offset = {
+    dut.u_dma.\reg_bus.addr[11] ,
+    dut.u_dma.\reg_bus.addr[10] ,
+    dut.u_dma.\reg_bus.addr[9] ,
+    dut.u_dma.\reg_bus.addr[8] ,
+    dut.u_dma.\reg_bus.addr[7] ,
+    dut.u_dma.\reg_bus.addr[6] ,
+    dut.u_dma.\reg_bus.addr[5] ,
+    dut.u_dma.\reg_bus.addr[4] ,
+    dut.u_dma.\reg_bus.addr[3] ,
+    dut.u_dma.\reg_bus.addr[2] ,
+    dut.u_dma.\reg_bus.addr[1] ,
+    dut.u_dma.\reg_bus.addr[0]
+  };
+  assign dma_page_wdata = {30'd0, dut.u_dma.\reg_bus.wdata[1] , dut.u_dma.\reg_bus.wdata[0] };
+`endif
 
   mbp_tb_reset_checker check_reset (
       .clk_i               (clk),
@@ -441,6 +468,46 @@ module tb #(
       .dma_wdata_i         (dma_page_wdata),
       .dma_busy_i          (dma_busy)
   );
+
+`ifdef MBP_GLS
+  mbp_tb_known_checker check_known (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .s_axil_awready_i    (s_axil_awready),
+      .s_axil_wready_i     (s_axil_wready),
+      .s_axil_bresp_i      (s_axil_bresp),
+      .s_axil_bvalid_i     (s_axil_bvalid),
+      .s_axil_arready_i    (s_axil_arready),
+      .s_axil_rdata_i      (s_axil_rdata),
+      .s_axil_rresp_i      (s_axil_rresp),
+      .s_axil_rvalid_i     (s_axil_rvalid),
+      .m_axi_awid_i        (m_axi_awid),
+      .m_axi_awaddr_i      (m_axi_awaddr),
+      .m_axi_awlen_i       (m_axi_awlen),
+      .m_axi_awsize_i      (m_axi_awsize),
+      .m_axi_awburst_i     (m_axi_awburst),
+      .m_axi_awcache_i     (m_axi_awcache),
+      .m_axi_awprot_i      (m_axi_awprot),
+      .m_axi_awvalid_i     (m_axi_awvalid),
+      .m_axi_wdata_i       (m_axi_wdata),
+      .m_axi_wstrb_i       (m_axi_wstrb),
+      .m_axi_wlast_i       (m_axi_wlast),
+      .m_axi_wvalid_i      (m_axi_wvalid),
+      .m_axi_bready_i      (m_axi_bready),
+      .m_axi_arid_i        (m_axi_arid),
+      .m_axi_araddr_i      (m_axi_araddr),
+      .m_axi_arlen_i       (m_axi_arlen),
+      .m_axi_arsize_i      (m_axi_arsize),
+      .m_axi_arburst_i     (m_axi_arburst),
+      .m_axi_arcache_i     (m_axi_arcache),
+      .m_axi_arprot_i      (m_axi_arprot),
+      .m_axi_arvalid_i     (m_axi_arvalid),
+      .m_axi_rready_i      (m_axi_rready),
+      .s_axis_ant0_tready_i(s_axis_ant0_tready),
+      .s_axis_ant1_tready_i(s_axis_ant1_tready),
+      .irq_i               (irq)
+  );
+`endif
 
   // ==========================================================================
   // Write response log
@@ -630,6 +697,9 @@ module tb #(
     $display("interrupt: %0d rising and %0d falling edges", irq_monitor.rise_cycles.size(),
              irq_monitor.fall_cycles.size());
 
+`ifdef MBP_GLS
+    check_known.finish();
+`endif
     if (antenna_log != 0) $fclose(antenna_log);
     if (response_log != 0) $fclose(response_log);
     if (pending_expected_errors() != 0) begin
