@@ -73,13 +73,19 @@ SYNTH_LEFS      = $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef $(ASAP7_DIR)/lef/asa
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_TIE_CELLS := TIEHIx1_ASAP7_75t_R H TIELOx1_ASAP7_75t_R L
 
+# The gate-level run takes the netlist of the default build
+GLS_LIST     := dv/tests/gls_list.txt
+GLS_DIR       = $(BUILD_DIR)/gls
+GLS_NETLIST  ?= $(SYNTH_DIR)/$(TOP).v
+GLS_SOURCES  := $(addprefix $(ROOT)/,$(shell sed -n '/^rtl\//p' $(ROOT)/$(default_FILES)))
+
 PNR_CONFIG := syn/config.mk
 PNR_UNIT   ?= mbp_ctl
 PNR_DIR     = $(BUILD_DIR)/pnr/$(PNR_UNIT)
 
 include $(ROOT)/tools/tools.mk
 
-.PHONY: all lint elab test test-sim test-verilator coverage model mutants mutants-draw synth pnr versions clean \
+.PHONY: all lint elab test test-sim test-verilator coverage model mutants mutants-draw synth gls pnr versions clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -223,6 +229,24 @@ synth:
 	cd $(ROOT) && { $(call SYNTH,$($(SYNTH_BUILD)_FILES),$(TOP),$($(SYNTH_BUILD)_PARAMS),$(SYNTH_DIR),$(SYNTH_KEEP)); } \
 	    2>&1 | tee $(SYNTH_DIR)/synth.log
 	cd $(ROOT) && $(call SYNTH_SUMMARY,$(SYNTH_DIR),$(SYNTH_UNITS)) | tee $(SYNTH_DIR)/summary.txt
+
+# An existing netlist is reused unless a source of the default build or the
+# synthesis setup is newer. A netlist of the minimal build fails the run at
+# the identity check, which expects the default build.
+$(SYNTH_DIR)/$(TOP).v: $(GLS_SOURCES) $(ROOT)/$(SYNTH_SDC) $(ROOT)/tools/synth.tcl
+	$(MAKE) --no-print-directory -C $(ROOT) synth SYNTH_BUILD=default BUILD_DIR=$(BUILD_DIR)
+
+gls: export TEST_SIM_BUILD       = $(GLS_BUILD)
+gls: export TEST_SIM_RUN         = $(GLS_RUN)
+gls: export TEST_SIM_PARAM       = $(SIM_PARAM)
+gls: export TEST_SIM_DEFINE      = $(SIM_DEFINE)
+gls: export TEST_SIM_RANDOM_INIT =
+
+gls: $(GLS_NETLIST)
+	@test -d "$(ASAP7_DIR)" || { echo "gls: FLOW_HOME does not hold the asap7 platform"; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	cd $(ROOT) && $(PYTHON) scripts/run_tests.py --list $(GLS_LIST) --build-dir $(GLS_DIR) --jobs 1 \
+	    --results $(GLS_DIR)/results.json
 
 pnr:
 	@test -d "$(ASAP7_DIR)" || { echo "pnr: FLOW_HOME does not hold the asap7 platform"; exit 1; }
