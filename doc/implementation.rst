@@ -440,6 +440,119 @@ more after global route (``syn/global_route_post.tcl``).
 The crossbar has some 5,600 pins. They fit the die only because pins are
 allowed on every routing track (``PLACE_PINS_ARGS`` in ``syn/config.mk``).
 
+Gate-Level Simulation
+=====================
+
+``make gls`` runs one top-level test on the synthesis netlist of the
+default build in place of the RTL. It takes the netlist that ``make synth``
+writes and runs synthesis first where that netlist is missing or older
+than a source of the default build, the constraints or the synthesis
+script. The SRAM macros stay black boxes in the netlist and are filled by
+the testbench's own macro models (``dv/macro/``). The standard cells run on
+the kit's Verilog models without their timing, so the run has zero delays
+and no timing checks, and timing is left to the timing reports. No
+register or memory is started random, so every cell flop and every macro
+word starts unknown.
+
+The test is ``top_alu_stride``. Its program claims two banks for the DMA,
+loads 1,152 rows from system memory, runs one correlation on the ALU
+cluster (512 elements, 1,024 results into a stride-4 stream), checks the
+crossbar's read and write counters by register reads and saves the 1,024
+result rows. It is listed again in ``dv/tests/gls_list.txt`` with the
+gate-level file list ``dv/tb/mbp_gls_tb.f``, which defines ``MBP_GLS``.
+The testbench then instantiates ``mbp_top`` without parameters and takes
+the core reset, the DMA's BUSY and its page writes from the units' ports in
+the netlist instead of internal RTL names. The table below compares the
+checks of the two runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20 20
+
+   * - Check
+     - RTL run
+     - Gate-level run
+   * - Register checks of the program (mailbox pass code)
+     - yes
+     - yes
+   * - System memory against the reference model
+     - yes
+     - yes
+   * - Handshake, reset and DMA abort checkers at the ports
+     - yes
+     - yes
+   * - Commit and retire logs against the reference model
+     - yes
+     - no
+   * - Assertions and cover points bound into the units
+     - yes
+     - no
+   * - Known outputs after reset
+     - no
+     - yes
+
+The known-output check judges the outputs of ``mbp_top`` at every falling
+clock edge from the first cycle after the hard reset is released to the end
+of the test. An output is unknown where any bit is X or Z. A payload may be
+unknown only while its valid is a known 0. A run that checks no cycle out
+of reset fails. The rule for each output is given in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Outputs
+     - Known
+   * - ``s_axil_awready_o``, ``s_axil_wready_o``, ``s_axil_bvalid_o``,
+       ``s_axil_arready_o``, ``s_axil_rvalid_o``
+     - in every cycle
+   * - ``m_axi_awvalid_o``, ``m_axi_wvalid_o``, ``m_axi_bready_o``,
+       ``m_axi_arvalid_o``, ``m_axi_rready_o``
+     - in every cycle
+   * - ``s_axis_ant0_tready_o``, ``s_axis_ant1_tready_o``, ``irq_o``
+     - in every cycle
+   * - ``s_axil_bresp_o``
+     - where ``s_axil_bvalid_o`` is not 0
+   * - ``s_axil_rdata_o``, ``s_axil_rresp_o``
+     - where ``s_axil_rvalid_o`` is not 0
+   * - ``m_axi_awid_o``, ``m_axi_awaddr_o``, ``m_axi_awlen_o``,
+       ``m_axi_awsize_o``, ``m_axi_awburst_o``, ``m_axi_awcache_o``,
+       ``m_axi_awprot_o``
+     - where ``m_axi_awvalid_o`` is not 0
+   * - ``m_axi_wdata_o``, ``m_axi_wstrb_o``, ``m_axi_wlast_o``
+     - where ``m_axi_wvalid_o`` is not 0
+   * - ``m_axi_arid_o``, ``m_axi_araddr_o``, ``m_axi_arlen_o``,
+       ``m_axi_arsize_o``, ``m_axi_arburst_o``, ``m_axi_arcache_o``,
+       ``m_axi_arprot_o``
+     - where ``m_axi_arvalid_o`` is not 0
+
+The results below were measured by ``make gls`` on the RTL of commit
+``2b37e6c`` with the testbench of commit ``d607df4``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Result
+   * - Netlist
+     - 330,005 cells, 47,590 registers, 152 macros
+   * - Test
+     - passes
+   * - Cycles simulated
+     - 4,615, the mailbox read that ends the program included
+   * - Cycles out of reset checked for known outputs
+     - 4,599, none with an unknown output
+   * - Wall time of the test on the netlist
+     - 34 s to 61 s on a shared machine
+   * - Wall time of synthesis when the netlist is built
+     - about 3 minutes (2 threads)
+
+The check was seen to fail on a copy of the netlist in which the trigger
+unit's interrupt register holds its power-up value. ``make gls`` then
+failed with ``irq_o`` unknown in each of the 4,599 cycles, although the
+program passed.
+
 Misses
 ======
 
@@ -453,5 +566,8 @@ The following items are not met or were not run.
   check were added. The ALU datapath (63,341 cells), the front end (67,306
   cells) and the code generator (52,735 cells) are over 40,000 cells and
   have no parameter that reduces them.
-- No routed netlist was checked against its RTL by equivalence, and the
-  synthesized netlist was not simulated.
+- No routed netlist was checked against its RTL by equivalence.
+- The synthesized netlist runs one short test (section Gate-Level
+  Simulation), without timing and without the checks that bind into the
+  units. The MAC cluster, the code generator, the front end and the trigger
+  unit run only through reset in it.
