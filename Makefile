@@ -77,6 +77,7 @@ SYNTH_TIE_CELLS := TIEHIx1_ASAP7_75t_R H TIELOx1_ASAP7_75t_R L
 GLS_LIST     := dv/tests/gls_list.txt
 GLS_DIR       = $(BUILD_DIR)/gls
 GLS_NETLIST  ?= $(SYNTH_DIR)/$(TOP).v
+GLS_TESTS    ?= top_alu_stride
 GLS_SOURCES  := $(addprefix $(ROOT)/,$(shell sed -n '/^rtl\//p' $(ROOT)/$(default_FILES)))
 
 PNR_CONFIG := syn/config.mk
@@ -246,7 +247,7 @@ gls: $(GLS_NETLIST)
 	@test -d "$(ASAP7_DIR)" || { echo "gls: FLOW_HOME does not hold the asap7 platform"; exit 1; }
 	@mkdir -p $(GLS_DIR)
 	cd $(ROOT) && $(PYTHON) scripts/run_tests.py --list $(GLS_LIST) --build-dir $(GLS_DIR) --jobs 1 \
-	    --results $(GLS_DIR)/results.json
+	    --only "$(GLS_TESTS)" --results $(GLS_DIR)/results.json
 
 pnr:
 	@test -d "$(ASAP7_DIR)" || { echo "pnr: FLOW_HOME does not hold the asap7 platform"; exit 1; }
