@@ -527,7 +527,7 @@ of reset fails. The rule for each output is given in the table below.
      - where ``m_axi_arvalid_o`` is not 0
 
 The results below were measured by ``make gls`` on the RTL of commit
-``2b37e6c`` with the testbench of commit ``d607df4``.
+``2b37e6c`` with the testbench and target of commit ``c5bea04``.
 
 .. list-table::
    :header-rows: 1
@@ -545,6 +545,8 @@ The results below were measured by ``make gls`` on the RTL of commit
      - 4,599, none with an unknown output
    * - Wall time of the test on the netlist
      - 34 s to 61 s on a shared machine
+   * - Wall time of ``make gls`` with an existing netlist
+     - 40 s to 75 s
    * - Wall time of synthesis when the netlist is built
      - about 3 minutes (2 threads)
 
@@ -552,6 +554,54 @@ The check was seen to fail on a copy of the netlist in which the trigger
 unit's interrupt register holds its power-up value. ``make gls`` then
 failed with ``irq_o`` unknown in each of the 4,599 cycles, although the
 program passed.
+
+Synthesis replaced 1,068 register bits that never change by constants in
+this run. A register of that kind without a reset is taken to start at its
+constant, so it cannot show as unknown in the netlist, and the known-output
+check does not cover it.
+
+Seven more tests of the test list are listed in ``dv/tests/gls_list.txt``
+in the same way and run with ``make gls GLS_TESTS=`` (every line) or by
+name. Each of them passed once on the same netlist, with no unknown output,
+as given in the table below. Their wall times were measured on a shared
+machine, at roughly 100 to 175 cycles a second.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 45 15 15
+
+   * - Test
+     - What it runs on the netlist
+     - Cycles
+     - Wall time
+   * - ``top_alu_ops``
+     - every ALU element operation and stream mode, DMA in and out
+     - 9,339
+     - 57 s
+   * - ``top_dma_lists``
+     - descriptor lists under AXI delays, host actions
+     - 35,450
+     - 165 s
+   * - ``top_core_reset``
+     - a core reset by the host during a program
+     - 2,526
+     - 33 s
+   * - ``top_axil_regs``
+     - host register accesses of every page
+     - 21,979
+     - 126 s
+   * - ``top_mac_ops``
+     - MAC cluster operations, DMA in and out
+     - 22,470
+     - 128 s
+   * - ``top_mac_fft``
+     - 16 transforms of 1,024 points on the MAC cluster
+     - 35,652
+     - 332 s
+   * - ``top_cgen_codes``
+     - code generator contexts feeding the ALU cluster
+     - 11,890
+     - 101 s
 
 Misses
 ======
@@ -567,7 +617,7 @@ The following items are not met or were not run.
   cells) and the code generator (52,735 cells) are over 40,000 cells and
   have no parameter that reduces them.
 - No routed netlist was checked against its RTL by equivalence.
-- The synthesized netlist runs one short test (section Gate-Level
-  Simulation), without timing and without the checks that bind into the
-  units. The MAC cluster, the code generator, the front end and the trigger
-  unit run only through reset in it.
+- The synthesized netlist runs eight top-level tests at most (section
+  Gate-Level Simulation), without timing and without the checks that bind
+  into the units. The trigger unit runs only through reset in it, and the
+  netlist was not checked against the RTL by equivalence.
