@@ -8,3 +8,4 @@ dv/macro/fakeram7_2048x39.sv
 dv/macro/fakeram_512x8.sv
 dv/tb/mbp_tb_known_checker.sv
 -f dv/tb/mbp_tb.f
+dv/bind/mbp_core_clock.sv
