@@ -462,8 +462,9 @@ result rows. It is listed again in ``dv/tests/gls_list.txt`` with the
 gate-level file list ``dv/tb/mbp_gls_tb.f``, which defines ``MBP_GLS``.
 The testbench then instantiates ``mbp_top`` without parameters and takes
 the core reset, the DMA's BUSY and its page writes from the units' ports in
-the netlist instead of internal RTL names. The table below compares the
-checks of the two runs.
+the netlist instead of internal RTL names. The controller cycle count, on
+which the antenna schedules depend, is bound to the ports of the netlist's
+``mbp_ctl``. The table below compares the checks of the two runs.
 
 .. list-table::
    :header-rows: 1
@@ -527,7 +528,7 @@ of reset fails. The rule for each output is given in the table below.
      - where ``m_axi_arvalid_o`` is not 0
 
 The results below were measured by ``make gls`` on the RTL of commit
-``2b37e6c`` with the testbench and target of commit ``c5bea04``.
+``2b37e6c`` with the testbench and target of commit ``ba59c43``.
 
 .. list-table::
    :header-rows: 1
@@ -544,11 +545,11 @@ The results below were measured by ``make gls`` on the RTL of commit
    * - Cycles out of reset checked for known outputs
      - 4,599, none with an unknown output
    * - Wall time of the test on the netlist
-     - 34 s to 61 s on a shared machine
+     - 34 s to 86 s in five runs on a shared machine
    * - Wall time of ``make gls`` with an existing netlist
-     - 40 s to 75 s
+     - 40 s and 75 s in two timed runs
    * - Wall time of synthesis when the netlist is built
-     - about 3 minutes (2 threads)
+     - 3 to 6 minutes (2 threads), the same netlist in two runs
 
 The check was seen to fail on a copy of the netlist in which the trigger
 unit's interrupt register holds its power-up value. ``make gls`` then
@@ -560,11 +561,12 @@ this run. A register of that kind without a reset is taken to start at its
 constant, so it cannot show as unknown in the netlist, and the known-output
 check does not cover it.
 
-Seven more tests of the test list are listed in ``dv/tests/gls_list.txt``
+Eight more tests of the test list are listed in ``dv/tests/gls_list.txt``
 in the same way and run with ``make gls GLS_TESTS=`` (every line) or by
-name. Each of them passed once on the same netlist, with no unknown output,
-as given in the table below. Their wall times were measured on a shared
-machine, at roughly 100 to 175 cycles a second.
+name. Each of them passed on the same netlist, with no unknown output, as
+given in the table below. The wall times are those of one run of every
+line, which took 14.7 minutes on a shared machine, and the cycle counts
+were the same in an earlier run.
 
 .. list-table::
    :header-rows: 1
@@ -577,31 +579,35 @@ machine, at roughly 100 to 175 cycles a second.
    * - ``top_alu_ops``
      - every ALU element operation and stream mode, DMA in and out
      - 9,339
-     - 57 s
+     - 68 s
    * - ``top_dma_lists``
-     - descriptor lists under AXI delays, host actions
+     - descriptor lists, page crossings, errors, abort and bank loss
      - 35,450
-     - 165 s
+     - 161 s
    * - ``top_core_reset``
      - a core reset by the host during a program
      - 2,526
-     - 33 s
+     - 17 s
    * - ``top_axil_regs``
-     - host register accesses of every page
+     - host reads and writes of the registers, by access type
      - 21,979
-     - 126 s
+     - 80 s
    * - ``top_mac_ops``
-     - MAC cluster operations, DMA in and out
+     - every MAC operation, modifier and stream mode
      - 22,470
-     - 128 s
+     - 90 s
    * - ``top_mac_fft``
      - 16 transforms of 1,024 points on the MAC cluster
      - 35,652
-     - 332 s
+     - 201 s
    * - ``top_cgen_codes``
-     - code generator contexts feeding the ALU cluster
+     - code generator contexts in every load mode
      - 11,890
-     - 101 s
+     - 63 s
+   * - ``top_dfe_fir``
+     - both front-end channels at every decimation, with overruns
+     - 26,336
+     - 109 s
 
 Misses
 ======
@@ -617,7 +623,8 @@ The following items are not met or were not run.
   cells) and the code generator (52,735 cells) are over 40,000 cells and
   have no parameter that reduces them.
 - No routed netlist was checked against its RTL by equivalence.
-- The synthesized netlist runs eight top-level tests at most (section
+- The synthesized netlist runs nine top-level tests at most (section
   Gate-Level Simulation), without timing and without the checks that bind
-  into the units. The trigger unit runs only through reset in it, and the
-  netlist was not checked against the RTL by equivalence.
+  into the units. The job tests, in which the trigger unit starts
+  controller jobs, were not run on it, and the netlist was not checked
+  against the RTL by equivalence.
