@@ -19,6 +19,7 @@ set dont_use  [expr {[info exists env(SYNTH_DONT_USE)] ? $env(SYNTH_DONT_USE) : 
 set threads   [expr {[info exists env(SYNTH_THREADS)]  ? $env(SYNTH_THREADS)  : 2}]
 set path_rows [expr {[info exists env(SYNTH_PATHS)]    ? $env(SYNTH_PATHS)    : 10}]
 set keep      [expr {[info exists env(SYNTH_KEEP)]     ? $env(SYNTH_KEEP)     : ""}]
+set stages    [expr {[info exists env(SYNTH_STAGES)]   ? $env(SYNTH_STAGES)   : ""}]
 
 set_thread_count $threads
 
@@ -83,7 +84,12 @@ read_sdc $env(SYNTH_SDC)
 # Build
 # ----------------------------------------------------------------------------
 
-synthesize
+# The stage files guide the equivalence checker from the RTL to the netlist
+if {$stages ne ""} {
+    synthesize -stages $stages
+} else {
+    synthesize
+}
 
 # ----------------------------------------------------------------------------
 # Reports and netlist

@@ -62,12 +62,14 @@ COVERAGE_MERGE := verilator_coverage --write {merged} --write-info {info} {input
 # Synthesis
 # ----------------------------------------------------------------------------
 # $(1) file list, $(2) top, $(3) parameters as NAME=VALUE, $(4) output folder,
-# $(5) modules kept apart. Libraries, LEFs, constraints and cell lists come
+# $(5) modules kept apart, $(6) folder for the stage files of the equivalence
+# check, or empty. Libraries, LEFs, constraints and cell lists come
 # from the Makefile.
 
 SYNTH_THREADS ?= 2
 
 SYNTH = SYNTH_FILE_LIST='$(1)' SYNTH_TOP='$(2)' SYNTH_PARAMS='$(3)' SYNTH_OUT='$(4)' SYNTH_KEEP='$(5)' \
+        SYNTH_STAGES='$(6)' \
         SYNTH_SDC='$(SYNTH_SDC)' SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' \
         SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_TIE_CELLS='$(SYNTH_TIE_CELLS)' \
         SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_PATHS='$(SYNTH_PATHS)' \
