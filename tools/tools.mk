@@ -97,6 +97,28 @@ PNR = test -n "$(PNR_EXE)" && \
 PNR_CHECK = $(PYTHON) $(ROOT)/tools/pnr_check.py --dir $(1)
 
 # ----------------------------------------------------------------------------
+# Equivalence check
+# ----------------------------------------------------------------------------
+# $(1) file list, $(2) top, $(3) routed netlist, $(4) stage files of its
+# synthesis, $(5) work folder. The macros are read from their Liberty files,
+# which give no function, so both designs keep them as boxes compared at
+# their pins. The checker refuses inputs in its own folder and paths through
+# links, so the inputs are copied into in/ below the real work folder.
+
+LEC_THREADS ?= 2
+LEC_WALL    ?= 3600
+comma       := ,
+
+LEC = rm -rf $(5) && mkdir -p $(5)/in $(5)/out && \
+      gatesyn ref --top $(2) $(addprefix --lib ,$(MACRO_CELLS:%=$(ASAP7_DIR)/lib/NLDM/%.lib)) \
+          -o $(5)/in/ref.v --findings $(5)/in/ref.findings -f $(1) && \
+      cp $(3) $(5)/in/net.v && cp -r $(4) $(5)/in/stages && \
+      sed -e 's|@TOP@|$(2)|' -e 's|@THREADS@|$(LEC_THREADS)|' -e 's|@WALL@|$(LEC_WALL)|' \
+          -e "s|@LIBS@|$(subst ' ','$(comma) ',$(SYNTH_LIBS:%='%'))|" \
+          $(ROOT)/tools/lec_job.yaml > $(5)/job.yaml && \
+      cd "$$(realpath $(5))" && eqcheck --config job.yaml
+
+# ----------------------------------------------------------------------------
 # Formal proofs
 # ----------------------------------------------------------------------------
 # $(1) proof file, $(2) work folder prefix, $(3) task, run in a folder of its own
