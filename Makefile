@@ -76,10 +76,12 @@ SYNTH_TIE_CELLS := TIEHIx1_ASAP7_75t_R H TIELOx1_ASAP7_75t_R L
 PNR_CONFIG := syn/config.mk
 PNR_UNIT   ?= mbp_ctl
 PNR_DIR     = $(BUILD_DIR)/pnr/$(PNR_UNIT)
+PNR_NETLIST = $(PNR_DIR)/results/asap7/$(PNR_UNIT)/base/6_final.v
+LEC_DIR     = $(PNR_DIR)/lec
 
 include $(ROOT)/tools/tools.mk
 
-.PHONY: all lint elab test test-sim test-verilator coverage model mutants mutants-draw synth pnr versions clean \
+.PHONY: all lint elab test test-sim test-verilator coverage model mutants mutants-draw synth pnr lec versions clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -227,11 +229,17 @@ synth:
 pnr:
 	@test -d "$(ASAP7_DIR)" || { echo "pnr: FLOW_HOME does not hold the asap7 platform"; exit 1; }
 	@rm -rf $(PNR_DIR) && mkdir -p $(PNR_DIR)/synth
-	cd $(ROOT) && { $(call SYNTH,$(default_FILES),$(PNR_UNIT),,$(PNR_DIR)/synth,); } \
+	cd $(ROOT) && { $(call SYNTH,$(default_FILES),$(PNR_UNIT),,$(PNR_DIR)/synth,,$(PNR_DIR)/synth/stages); } \
 	    2>&1 | tee $(PNR_DIR)/synth/synth.log
 	cd $(ROOT) && { $(call PNR,$(ROOT)/$(PNR_CONFIG),$(PNR_UNIT),$(PNR_DIR)/synth/$(PNR_UNIT).v,$(PNR_DIR)); } \
 	    2>&1 | tee $(PNR_DIR)/pnr.log
 	cd $(ROOT) && $(call PNR_CHECK,$(PNR_DIR)) | tee $(PNR_DIR)/summary.txt
+
+# The routed netlist of the last make pnr against the RTL of the unit
+lec:
+	@test -f $(PNR_NETLIST) || { echo "lec: no routed netlist of $(PNR_UNIT), run make pnr first"; exit 1; }
+	cd $(ROOT) && { $(call LEC,$(default_FILES),$(PNR_UNIT),$(PNR_NETLIST),$(PNR_DIR)/synth/stages,$(LEC_DIR)); } \
+	    2>&1 | tee $(PNR_DIR)/lec.log
 
 # ----------------------------------------------------------------------------
 # Housekeeping
