@@ -33,6 +33,23 @@ def corner_slacks(folder):
     return slacks
 
 
+def unrouted_nets(folder):
+    files = list(folder.glob("results/*/*/*/6_final.def"))
+    if len(files) != 1:
+        raise FileNotFoundError(f"6_final.def not found once under {folder}/results")
+    text = files[0].read_text()
+    start = text.index("\nNETS ")
+    body = text[start:text.index("\nEND NETS", start)]
+
+    # Nets of one pin, such as unread outputs, have nothing to route
+    count = 0
+    for net in re.split(r";\s*\n\s*- ", body)[1:]:
+        pins = re.findall(r"\(\s*\S+\s+\S+\s*\)", net.split("+", 1)[0])
+        if len(pins) >= 2 and "ROUTED" not in net:
+            count += 1
+    return count
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--dir", required=True, type=Path)
@@ -42,11 +59,13 @@ def main():
         route = load_metrics(args.dir, "5_2_route")
         final = load_metrics(args.dir, "6_report")
         corners = corner_slacks(args.dir)
-    except (FileNotFoundError, json.JSONDecodeError) as problem:
+        unrouted = unrouted_nets(args.dir)
+    except (FileNotFoundError, ValueError) as problem:
         print(f"pnr check: {problem}", file=sys.stderr)
         return 1
 
     checks = [
+        ("nets of two or more pins left unrouted", unrouted, lambda value: value == 0),
         ("router DRC violations", route.get("detailedroute__route__drc_errors"), lambda value: value == 0),
         ("antenna violating nets", route.get("detailedroute__antenna__violating__nets"), lambda value: value == 0),
         ("setup worst slack (ps)", final.get("finish__timing__setup__ws"), lambda value: value >= 0),
