@@ -87,10 +87,12 @@ SYNTH_SUMMARY = $(PYTHON) $(ROOT)/tools/synth_summary.py --dir $(1) --units '$(2
 PNR_EXE   = $(shell command -v laypnr)
 PNR_CORES ?= 2
 
-# PNR_ALIGN_VIRTUAL_CLOCKS gives the port clock the latency of the built tree
+# The hook before clock tree synthesis gives the port clock the latency of
+# the built tree
 PNR = test -n "$(PNR_EXE)" && \
-      PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) DESIGN_NAME=$(2) \
+      $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) DESIGN_NAME=$(2) \
           SYNTH_NETLIST_FILES=$(3) WORK_HOME=$(4) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+          PRE_CTS_TCL=$(ROOT)/tools/pnr_pre_cts.tcl \
           finish
 
 # $(1) work folder
