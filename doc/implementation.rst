@@ -21,6 +21,11 @@ the same constraints (``syn/mbp_top.sdc``), with the unit as the top module
 cells) is itself over 40,000 cells, and its lane count is fixed in the
 package, so it cannot yet be run at reduced size.
 
+The routed netlist of each unit is proved equal to the RTL of that unit by
+the equivalence checker (``make lec PNR_UNIT=mbp_ctl``), which compares the
+SRAM macros at their pins. Only a proof passes, and a run that ends without
+an answer fails.
+
 The SRAM macros are placed from their LEF and Liberty views in the platform
 (``fakeram7_256x32``, ``fakeram7_2048x39``, ``fakeram_512x8``). Their
 Liberty files use ns and the cell libraries ps, so synthesis reads the
@@ -32,9 +37,14 @@ Constraints
 The clock is ``clk`` on ``clk_i`` with a period of 2713 ps. All other ports
 are timed against a virtual clock ``clk_port`` of the same period. It stands
 for the integrator's registers, which are assumed to sit on a clock tree
-like the block's own. After clock tree synthesis the layout flow gives it
+like the block's own. From clock tree synthesis on, the layout flow gives it
 the latency of the built tree, so the insertion delay does not show as a
-hold miss at every input.
+hold miss at every input. The virtual clock has one early and one late
+latency for both corners, taken from the arrivals of the tree at the
+registers over both corners. A path from or to a port therefore also bears
+the spread between the fast and the slow tree, some 190 ps in the
+controller (147 ps early and 337 ps late after clock tree synthesis). This
+is pessimistic, most of all for paths from port to port.
 
 The integrator keeps 40% of the period on each side of the block, which
 leaves 1628 ps to the block from an input to its first register and from
@@ -382,60 +392,94 @@ for that unit.
 Layout Results
 ==============
 
-The controller and the crossbar were each taken through the full flow by
-``make pnr PNR_UNIT=mbp_ctl`` and ``make pnr PNR_UNIT=mbp_xbar``, the
-crossbar after the first round of timing fixes and the controller after
-the register-load change and the fixes of section Worst Paths. The table
-below gives the results. Slacks are the worst over both corners, with the
-corner in parentheses.
+The units in the table below were each taken through the full flow by
+``make pnr PNR_UNIT=<unit> PNR_CORES=3``, one unit at a time, and the
+routed netlist of each was then checked by ``make lec PNR_UNIT=<unit>``. The
+runs used the RTL, layout settings and constraints of commit ``2b37e6c``
+with the flow of commit ``8650dd0``, which aligns the port clock with the
+built tree (section Constraints). Each unit is synthesized alone with its
+default parameters, so ``mbp_vseq`` and ``mbp_vlsu`` are the versions of
+the ALU cluster. The cell count is that of this synthesis, before any
+buffering or repair, and it differs from the figures of section Synthesis
+Results, in which the units are built inside the full design.
+
+Slacks are the worst after detailed route over both corners, with the
+corner of the worst path in parentheses.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 12 9 12 12 10 12 33
 
-   * - Figure
-     - mbp_ctl
-     - mbp_xbar
-     - Target
-   * - Router DRC violations
+   * - Unit
+     - Cells
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Router DRC violations
+     - Equivalence
+     - Command
+   * - ``mbp_ctl``
+     - 16,887
+     - +28.4 (WC)
+     - -50.2 (BC)
      - 0
+     - pass (exit 0)
+     - ``make pnr PNR_UNIT=mbp_ctl PNR_CORES=3``, ``make lec PNR_UNIT=mbp_ctl``
+   * - ``mbp_xbar``
+     - 25,357
+     - +14.6 (WC)
+     - +0.9 (BC)
      - 0
+     - pass (exit 0)
+     - ``make pnr PNR_UNIT=mbp_xbar PNR_CORES=3``, ``make lec PNR_UNIT=mbp_xbar``
+   * - ``mbp_mem``
+     - 21,715
+     - +132.6 (WC)
+     - +21.4 (WC)
      - 0
-   * - Antenna violations
-     - 0
-     - 0
-     - 0
-   * - Worst setup slack
-     - +30.2 ps (WC)
-     - +78.6 ps (WC)
-     - 0 ps
-   * - Worst hold slack
-     - +8.7 ps (BC)
-     - +11.1 ps (WC)
-     - 0 ps
-   * - Maximum slew violations
-     - 0
-     - 0
-     - 0
+     - pass (exit 0)
+     - ``make pnr PNR_UNIT=mbp_mem PNR_CORES=3``, ``make lec PNR_UNIT=mbp_mem``
 
-Every net of both units was routed with no DRC violation, and both units
-meet setup and hold at both corners. The register-bus read data input of
-the controller now reaches only the register file, so the full port budget
-with which a unit run alone times it no longer limits the controller.
+In every unit of the table, each net of two or more pins was routed, and
+no antenna, slew, capacitance or fan-out violation remained. The check of
+``make pnr`` reads the routed nets from ``6_final.def``. The equivalence
+check of every routed netlist ended with exit status 0. It proves that
+every power-up state of the netlist acts as some power-up state of the RTL,
+with registers free to be merged or moved, and it compares the SRAM macros
+of ``mbp_ctl`` and ``mbp_mem`` at their pins. A cell changed by hand in an
+earlier routed netlist of the controller (one AND2 made an OR2) was
+reported as a difference, with exit status 1, after 11 minutes.
 
-The controller's worst setup path in its own layout runs from port to port
-(``alu_vq.faulted`` to ``mac_vq.push``), for which the port budget on both
-sides leaves 543 ps. Its worst path from register to register runs from
-DTCM load data to the ITCM address, with +146.9 ps (WC). Its worst hold
-path runs from the host TCM write data input to an ITCM macro (+8.7 ps,
-BC). Layout runs of the three versions of the controller RTL before the
-changes of section Worst Paths gave between +41.9 ps and +120.2 ps of setup
-slack and at least +31.5 ps of hold slack.
+The worst paths of each unit are given in the table below. Many of the
+worst setup paths start or end at a port. The port budget leaves 543 ps to
+a path from port to port, and the port clock adds the spread between the
+fast and the slow tree, so the worst path between registers is given as
+well.
 
-Hold repair is the last buffering step of global route, and in one
-controller run its buffers on the ITCM address nets, which reach every
-ITCM macro, broke the slew limit. The design is therefore repaired once
-more after global route (``syn/global_route_post.tcl``).
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 30 28
+
+   * - Unit
+     - Worst setup path
+     - Worst setup path between registers (WC)
+     - Worst hold path
+   * - ``mbp_ctl``
+     - ``job.irq_allow`` to ``mac_vq.push``, +28.4 ps (WC)
+     - ``u_tcm.g_lane[0].u_dtcm.g_macros.sel_q[1]`` to ``u_tcm.u_itcm.g_macros.g_tile[7].g_m2048x39.u_macro``, +423.7 ps
+     - ``ex_decoded_q[3]`` to ``alu_vq.push``, -50.2 ps (BC)
+   * - ``mbp_xbar``
+     - ``regbus.wdata[4]`` to ``regbus.err``, +14.6 ps (WC)
+     - ``winner_q[27]`` to ``u_regs.wr_count_q[127]``, +1205.3 ps
+     - ``in_wdata_q[445]`` to ``banks[1].wdata[61]``, +0.9 ps (BC)
+   * - ``mbp_mem``
+     - ``g_bank[1].u_bank.rcount_q[2]`` to ``banks[1].rdata[78]``, +132.6 ps (WC)
+     - ``g_bank[6].u_bank.u_agen.stride_q[11]`` to ``g_bank[6].u_bank.g_sub[2].u_ram.g_macros.g_tile[0].g_m256x32.u_macro``, +408.7 ps
+     - ``banks[6].wdata[74]`` to ``g_bank[6].u_bank.g_sub[1].u_ram.g_macros.g_tile[0].g_m256x32.u_macro``, +21.4 ps (WC)
+
+Hold repair is the last buffering step of global route, and in one earlier
+controller run its buffers on the ITCM address nets, which reach every ITCM
+macro, broke the slew limit. The design is therefore repaired once more
+after global route (``syn/global_route_post.tcl``).
 
 The crossbar has some 5,600 pins. They fit the die only because pins are
 allowed on every routing track (``PLACE_PINS_ARGS`` in ``syn/config.mk``).
@@ -448,10 +492,25 @@ The following items are not met or were not run.
 - The netlist timing of ``make synth`` misses 2.713 ns in ``mbp_mem``
   (-17.2 ps) in the default build, and in ``mbp_ctl`` (-108.3 ps) and
   ``mbp_mem`` (-40.1 ps) in the minimal build (section Synthesis Results).
-- Only the controller and the crossbar were run through layout, the
-  crossbar before its sub-block check and its registered ownership command
-  check were added. The ALU datapath (63,341 cells), the front end (67,306
-  cells) and the code generator (52,735 cells) are over 40,000 cells and
-  have no parameter that reduces them.
-- No routed netlist was checked against its RTL by equivalence, and the
-  synthesized netlist was not simulated.
+- ``mbp_ctl`` misses hold by 50.2 ps at the fast corner, from
+  ``ex_decoded_q[3]`` to the output ``alu_vq.push``, and a second endpoint,
+  ``mac_vq.push``, misses too (total -89.7 ps). Both outputs are also
+  reached from inputs through logic, and the worst setup path of the unit,
+  from ``job.irq_allow`` to ``mac_vq.push``, has +28.4 ps. The hold repair
+  of global route left both misses, because the buffers they need would
+  take setup slack that setup repair could not win back. The spread of the
+  port clock between the corners (section Constraints) takes some 190 ps
+  of the window on these paths. An earlier run of the same RTL with the
+  port clock at a latency of 0, which the flow gave before commit
+  ``8650dd0``, met setup (+32.4 ps) and hold (+35.1 ps).
+- ``mbp_cgen`` has 53,734 cells in its own synthesis, over 40,000, and no
+  parameter reduces it. ``mbp_calu`` (63,341 cells) and ``mbp_dfe`` (67,306
+  cells) are over 40,000 cells in the same way. None of them was laid out.
+- The MAC cluster's versions of ``mbp_vseq`` and ``mbp_vlsu`` were not laid
+  out, because ``make pnr`` builds a unit with its default parameters.
+  ``mbp_dma_host``, ``mbp_dma_mbx``, ``mbp_regdec``, ``mbp_glb``,
+  ``mbp_mac_cluster`` and the glue of ``mbp_top`` were not laid out either.
+- The layout figures of ``mbp_ctl`` and ``mbp_mem`` hold for the RTL of
+  commit ``2b37e6c``. A later change to either unit needs a new run of both
+  targets.
+- The synthesized and routed netlists were not simulated.
