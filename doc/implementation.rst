@@ -431,6 +431,13 @@ corner of the worst path in parentheses.
      - 0
      - pass (exit 0)
      - ``make pnr PNR_UNIT=mbp_xbar PNR_CORES=3``, ``make lec PNR_UNIT=mbp_xbar``
+   * - ``mbp_evt``
+     - 17,951
+     - +61.9 (WC)
+     - +17.8 (BC)
+     - 0
+     - pass (exit 0)
+     - ``make pnr PNR_UNIT=mbp_evt PNR_CORES=3``, ``make lec PNR_UNIT=mbp_evt``
    * - ``mbp_mem``
      - 21,715
      - +132.6 (WC)
@@ -471,6 +478,10 @@ well.
      - ``regbus.wdata[4]`` to ``regbus.err``, +14.6 ps (WC)
      - ``winner_q[27]`` to ``u_regs.wr_count_q[127]``, +1205.3 ps
      - ``in_wdata_q[445]`` to ``banks[1].wdata[61]``, +0.9 ps (BC)
+   * - ``mbp_evt``
+     - ``regbus.addr[11]`` to ``regbus.err``, +61.9 ps (WC)
+     - ``trig_channel_q[7]`` to ``u_trig.ahead_far_q[7]``, +333.8 ps
+     - ``rdata_q[3]`` to ``regbus.rdata[3]``, +17.8 ps (BC)
    * - ``mbp_mem``
      - ``g_bank[1].u_bank.rcount_q[2]`` to ``banks[1].rdata[78]``, +132.6 ps (WC)
      - ``g_bank[6].u_bank.u_agen.stride_q[11]`` to ``g_bank[6].u_bank.g_sub[2].u_ram.g_macros.g_tile[0].g_m256x32.u_macro``, +408.7 ps
