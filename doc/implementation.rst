@@ -438,6 +438,13 @@ corner of the worst path in parentheses.
      - 0
      - pass (exit 0)
      - ``make pnr PNR_UNIT=mbp_evt PNR_CORES=3``, ``make lec PNR_UNIT=mbp_evt``
+   * - ``mbp_dma``
+     - 21,411
+     - +7.5 (WC)
+     - +15.4 (BC)
+     - 0
+     - pass (exit 0)
+     - ``make pnr PNR_UNIT=mbp_dma PNR_CORES=3``, ``make lec PNR_UNIT=mbp_dma``
    * - ``mbp_mem``
      - 21,715
      - +132.6 (WC)
@@ -482,6 +489,10 @@ well.
      - ``regbus.addr[11]`` to ``regbus.err``, +61.9 ps (WC)
      - ``trig_channel_q[7]`` to ``u_trig.ahead_far_q[7]``, +333.8 ps
      - ``rdata_q[3]`` to ``regbus.rdata[3]``, +17.8 ps (BC)
+   * - ``mbp_dma``
+     - ``own.owner[19]`` to ``irq_done_o``, +7.5 ps (WC)
+     - ``u_plan.rows_left_q[8]`` to ``u_plan.next_addr_q[31]``, +719.5 ps
+     - ``u_rd.ar_len_q[0]`` to ``m_axi_arlen_o[0]``, +15.4 ps (BC)
    * - ``mbp_mem``
      - ``g_bank[1].u_bank.rcount_q[2]`` to ``banks[1].rdata[78]``, +132.6 ps (WC)
      - ``g_bank[6].u_bank.u_agen.stride_q[11]`` to ``g_bank[6].u_bank.g_sub[2].u_ram.g_macros.g_tile[0].g_m256x32.u_macro``, +408.7 ps
