@@ -445,6 +445,13 @@ corner of the worst path in parentheses.
      - 0
      - pass (exit 0)
      - ``make pnr PNR_UNIT=mbp_dma PNR_CORES=3``, ``make lec PNR_UNIT=mbp_dma``
+   * - ``mbp_cmac``
+     - 27,089
+     - +57.2 (WC)
+     - +20.5 (BC)
+     - 0
+     - pass (exit 0)
+     - ``make pnr PNR_UNIT=mbp_cmac PNR_CORES=3``, ``make lec PNR_UNIT=mbp_cmac``
    * - ``mbp_mem``
      - 21,715
      - +132.6 (WC)
@@ -493,6 +500,10 @@ well.
      - ``own.owner[19]`` to ``irq_done_o``, +7.5 ps (WC)
      - ``u_plan.rows_left_q[8]`` to ``u_plan.next_addr_q[31]``, +719.5 ps
      - ``u_rd.ar_len_q[0]`` to ``m_axi_arlen_o[0]``, +15.4 ps (BC)
+   * - ``mbp_cmac``
+     - ``fifo_offset_i[11]`` to ``irq_fifo_o``, +57.2 ps (WC)
+     - ``g_lane[0].u_lane.acc_im_q[1]`` to ``u_dump.sum_im_q[41]``, +315.4 ps
+     - ``g_lane[0].u_lane.out_im_q[18]`` to ``store_o[2]``, +20.5 ps (BC)
    * - ``mbp_mem``
      - ``g_bank[1].u_bank.rcount_q[2]`` to ``banks[1].rdata[78]``, +132.6 ps (WC)
      - ``g_bank[6].u_bank.u_agen.stride_q[11]`` to ``g_bank[6].u_bank.g_sub[2].u_ram.g_macros.g_tile[0].g_m256x32.u_macro``, +408.7 ps
