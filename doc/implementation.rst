@@ -459,6 +459,13 @@ corner of the worst path in parentheses.
      - 0
      - pass (exit 0)
      - ``make pnr PNR_UNIT=mbp_mem PNR_CORES=3``, ``make lec PNR_UNIT=mbp_mem``
+   * - ``mbp_vseq``
+     - 6,495
+     - +107.5 (WC)
+     - +14.1 (BC)
+     - 0
+     - pass (exit 0)
+     - ``make pnr PNR_UNIT=mbp_vseq PNR_CORES=3``, ``make lec PNR_UNIT=mbp_vseq``
 
 In every unit of the table, each net of two or more pins was routed, and
 no antenna, slew, capacitance or fan-out violation remained. The check of
@@ -508,6 +515,10 @@ well.
      - ``g_bank[1].u_bank.rcount_q[2]`` to ``banks[1].rdata[78]``, +132.6 ps (WC)
      - ``g_bank[6].u_bank.u_agen.stride_q[11]`` to ``g_bank[6].u_bank.g_sub[2].u_ram.g_macros.g_tile[0].g_m256x32.u_macro``, +408.7 ps
      - ``banks[6].wdata[74]`` to ``g_bank[6].u_bank.g_sub[1].u_ram.g_macros.g_tile[0].g_m256x32.u_macro``, +21.4 ps (WC)
+   * - ``mbp_vseq``
+     - ``refused_i`` to ``step_o[246]``, +107.5 ps (WC)
+     - ``popped_q`` to ``bank_count_q[2][3]``, +824.5 ps
+     - ``op_q[126]`` to ``step_o[126]``, +14.1 ps (BC)
 
 Hold repair is the last buffering step of global route, and in one earlier
 controller run its buffers on the ITCM address nets, which reach every ITCM
