@@ -403,6 +403,10 @@ the ALU cluster. The cell count is that of this synthesis, before any
 buffering or repair, and it differs from the figures of section Synthesis
 Results, in which the units are built inside the full design.
 
+Earlier layout runs timed the ports against a port clock of latency 0,
+because the flow setting that was meant to align it was not read. The
+figures below replace theirs.
+
 Slacks are the worst after detailed route over both corners, with the
 corner of the worst path in parentheses.
 
@@ -466,6 +470,13 @@ corner of the worst path in parentheses.
      - 0
      - pass (exit 0)
      - ``make pnr PNR_UNIT=mbp_vseq PNR_CORES=3``, ``make lec PNR_UNIT=mbp_vseq``
+   * - ``mbp_vlsu``
+     - 8,871
+     - +305.5 (WC)
+     - +2.4 (WC)
+     - 0
+     - pass (exit 0)
+     - ``make pnr PNR_UNIT=mbp_vlsu PNR_CORES=3``, ``make lec PNR_UNIT=mbp_vlsu``
 
 In every unit of the table, each net of two or more pins was routed, and
 no antenna, slew, capacitance or fan-out violation remained. The check of
@@ -519,6 +530,10 @@ well.
      - ``refused_i`` to ``step_o[246]``, +107.5 ps (WC)
      - ``popped_q`` to ``bank_count_q[2][3]``, +824.5 ps
      - ``op_q[126]`` to ``step_o[126]``, +14.1 ps (BC)
+   * - ``mbp_vlsu``
+     - ``code.present`` to ``code.advance``, +305.5 ps (WC)
+     - ``step_p_q[269]`` to ``codes_1_q[40]``, +1581.2 ps
+     - ``store_i[73]`` to ``port_s.wdata[73]``, +2.4 ps (WC)
 
 Hold repair is the last buffering step of global route, and in one earlier
 controller run its buffers on the ITCM address nets, which reach every ITCM
@@ -548,8 +563,9 @@ The following items are not met or were not run.
   port clock at a latency of 0, which the flow gave before commit
   ``8650dd0``, met setup (+32.4 ps) and hold (+35.1 ps).
 - ``mbp_cgen`` has 53,734 cells in its own synthesis, over 40,000, and no
-  parameter reduces it. ``mbp_calu`` (63,341 cells) and ``mbp_dfe`` (67,306
-  cells) are over 40,000 cells in the same way. None of them was laid out.
+  parameter reduces it. ``mbp_calu`` and ``mbp_dfe`` are over 40,000 cells
+  in the same way (63,341 and 67,306 cells in the full design). None of
+  them was laid out.
 - The MAC cluster's versions of ``mbp_vseq`` and ``mbp_vlsu`` were not laid
   out, because ``make pnr`` builds a unit with its default parameters.
   ``mbp_dma_host``, ``mbp_dma_mbx``, ``mbp_regdec``, ``mbp_glb``,
