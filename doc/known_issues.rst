@@ -22,6 +22,8 @@ found by a test, a probe or by reading the design, each with its reason.
      - ``make synth`` of the default build misses by 17.2 ps in ``mbp_mem`` (10 endpoints, an address generator's stride register to a macro address), and ``make synth SYNTH_BUILD=min`` misses by 108.3 ps in ``mbp_ctl`` (73 endpoints, a DTCM load forwarded into a branch compare to the ITCM macro address) and by 40.1 ps in ``mbp_mem`` (the core reset to a macro enable). Every other unit meets in both builds. Synthesis trades spare slack for area, so a unit's netlist timing moves with changes in other units: the same memory RTL met with +53.2 ps to +176.7 ps and the same controller path with +22.6 ps to +166.9 ps in the other runs of this landing. The controller had two rounds of changes on its paths in this landing (the register-bus load, the multiply, the trap from a rejected register access and the fetch address), and the memory address path one in an earlier landing. The best figures are the ones given here
    * - Layout covers one unit of the finished design
      - ``make pnr PNR_UNIT=mbp_ctl`` meets at both corners (setup +30.2 ps slow, hold +8.7 ps fast, no router violation) on the controller before its trap path change. ``mbp_xbar`` was laid out before the sub-block check and the registered command check were added. No other unit has been taken through layout, ``mbp_calu`` and ``mbp_dfe`` exceed 40,000 cells and cannot yet be run at reduced size, no routed netlist has been checked by equivalence, and the synthesized netlist has not been simulated from unknown state
+   * - Gate-level run without delays or bound checks
+     - ``make gls`` runs the synthesized netlist with zero delay and no timing checks. The commit and retire comparisons and the assertions bound into the units need RTL names, so on the netlist the tests rely on the programs' own checks, the memory comparison with the model, the port checkers and the known-output check. The job tests and ``top_hard_reset`` have not been run on the netlist. Synthesis turns register bits that never change into constants (1,068 in the run of the implementation chapter), so the start from unknown values cannot expose a missing reset on those
    * - ISA reference covers five controller programs
      - Spike runs a second link of each program with the code moved to 0x8000_0000. It checks ``ctl_smoke``, ``ctl_alu``, ``ctl_priv``, ``ctlt_branch`` and ``ctlt_muldiv``. The random programs use AUIPC results as data, so the moved link changes them, and they are still compared with QEMU in user mode. The other controller programs read counters, ``marchid``, the register region or the hardware loop CSRs, whose values are the platform's own, and are checked against the reference model only
    * - Random start state checks only the named modules
@@ -38,14 +40,12 @@ found by a test, a probe or by reading the design, each with its reason.
      - The MAC datapath testbench (``mac_datapath``) takes its expected values from the same reference model as the top-level tests, and it loads the lane operands itself instead of running the load path. Where the model and the RTL share a reading of the specification, agreement does not prove that reading right. The exact-fraction and ``numpy.fft`` checks of the model are the independent ones
    * - Transform cycles include the pipeline fill
      - ``top_mac_fft`` takes 3,669 cycles per 1,024-point transform against 10 x 256 + 1,024 = 3,584 cycles of stage and reorder work. The 85 further cycles are the fill of each operation, mostly 8 cycles at each of the 9 stage boundaries
-   * - Cases not yet tested
-     - An arming write in the cycle its target sample is stored, an index difference of exactly 2^47, a trigger armed again while its start is pending, a disabled channel that is out of reset finishing its samples, the interrupt guard at decimation above 1, the host ``irq_o`` path, log2 SF values outside 2 to 9, and a continued step on a bit-reversed stream left on a bank by another operation
    * - Use-case 3 reference programs
      - The bank-parallel figures are measured on 64 lags (256 and 32.9 reads per output), and the staggered-context program correlates each lag over N + 7 chips, so it serves only as a read-count reference. The search itself runs over 1,024 lags in broadcast mode
-   * - No formal proof of the front end
-     - The front end is checked by its bound checker in every simulation (FIFO bounds, no beat in reset, index continuity, writes only into owned banks) and by the tests, but its exactly-once store rule has no proof
-   * - Sequencer file size
-     - ``rtl/vseq/mbp_vseq.sv`` holds 884 lines, past the split that the house style asks for at about 600 lines of logic
+   * - The front-end proof covers one channel's store path
+     - ``make formal`` proves for one channel that every output is stored once at its index and address or flagged as lost. The filter's result is left free, so sample values are not proved, and the register page (``DFE_STATUS``, ``DFE_LOST``, the overrun interrupt), the next index sent to the trigger unit, a hard reset in mid-run and two channels naming one bank are not part of the proof. The tests cover these
+   * - A disabled channel can still start a late job
+     - A channel that is disabled but out of reset finishes the samples it has taken, and these can fire triggers, as the specification states. The interrupt guard ignores channels that are not running, so an interrupt taken in that window can make such a job start late
    * - Two collision rows have no cover point
      - Controller and host ownership commands in one cycle, and a configuration write beside a running operation, have no cover point
    * - Some cover points are looser than their names

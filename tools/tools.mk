@@ -80,12 +80,14 @@ GLS_RUN   = poppy sim -nospecify --cache {build}/cache --stop-after-errors 20 -f
 # Synthesis
 # ----------------------------------------------------------------------------
 # $(1) file list, $(2) top, $(3) parameters as NAME=VALUE, $(4) output folder,
-# $(5) modules kept apart. Libraries, LEFs, constraints and cell lists come
+# $(5) modules kept apart, $(6) folder for the stage files of the equivalence
+# check, or empty. Libraries, LEFs, constraints and cell lists come
 # from the Makefile.
 
 SYNTH_THREADS ?= 2
 
 SYNTH = SYNTH_FILE_LIST='$(1)' SYNTH_TOP='$(2)' SYNTH_PARAMS='$(3)' SYNTH_OUT='$(4)' SYNTH_KEEP='$(5)' \
+        SYNTH_STAGES='$(6)' \
         SYNTH_SDC='$(SYNTH_SDC)' SYNTH_LIBS='$(SYNTH_LIBS)' SYNTH_LEFS='$(SYNTH_LEFS)' \
         SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_TIE_CELLS='$(SYNTH_TIE_CELLS)' \
         SYNTH_THREADS='$(SYNTH_THREADS)' SYNTH_PATHS='$(SYNTH_PATHS)' \
@@ -103,14 +105,38 @@ SYNTH_SUMMARY = $(PYTHON) $(ROOT)/tools/synth_summary.py --dir $(1) --units '$(2
 PNR_EXE   = $(shell command -v laypnr)
 PNR_CORES ?= 2
 
-# PNR_ALIGN_VIRTUAL_CLOCKS gives the port clock the latency of the built tree
+# The hook before clock tree synthesis gives the port clock the latency of
+# the built tree
 PNR = test -n "$(PNR_EXE)" && \
-      PNR_ALIGN_VIRTUAL_CLOCKS=1 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) DESIGN_NAME=$(2) \
+      $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) DESIGN_NAME=$(2) \
           SYNTH_NETLIST_FILES=$(3) WORK_HOME=$(4) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+          PRE_CTS_TCL=$(ROOT)/tools/pnr_pre_cts.tcl \
           finish
 
 # $(1) work folder
 PNR_CHECK = $(PYTHON) $(ROOT)/tools/pnr_check.py --dir $(1)
+
+# ----------------------------------------------------------------------------
+# Equivalence check
+# ----------------------------------------------------------------------------
+# $(1) file list, $(2) top, $(3) routed netlist, $(4) stage files of its
+# synthesis, $(5) work folder. The macros are read from their Liberty files,
+# which give no function, so both designs keep them as boxes compared at
+# their pins. The checker refuses inputs in its own folder and paths through
+# links, so the inputs are copied into in/ below the real work folder.
+
+LEC_THREADS ?= 2
+LEC_WALL    ?= 3600
+comma       := ,
+
+LEC = rm -rf $(5) && mkdir -p $(5)/in $(5)/out && \
+      gatesyn ref --top $(2) $(addprefix --lib ,$(MACRO_CELLS:%=$(ASAP7_DIR)/lib/NLDM/%.lib)) \
+          -o $(5)/in/ref.v --findings $(5)/in/ref.findings -f $(1) && \
+      cp $(3) $(5)/in/net.v && cp -r $(4) $(5)/in/stages && \
+      sed -e 's|@TOP@|$(2)|' -e 's|@THREADS@|$(LEC_THREADS)|' -e 's|@WALL@|$(LEC_WALL)|' \
+          -e "s|@LIBS@|$(subst ' ','$(comma) ',$(SYNTH_LIBS:%='%'))|" \
+          $(ROOT)/tools/lec_job.yaml > $(5)/job.yaml && \
+      cd "$$(realpath $(5))" && eqcheck --config job.yaml
 
 # ----------------------------------------------------------------------------
 # Formal proofs
