@@ -51,10 +51,10 @@ module mbp_cgen_jump
   // Write cycle
   // ==========================================================================
 
-  // The top bits of the rows need J with bit d-1 at the top bit. The
-  // landing works on J and q as they are.
+  // J is aligned with bit d-1 at the top only in the next cycle, which keeps
+  // the shift off the path from the register bus.
   typedef struct packed {
-    lfsr_t   jump_top;
+    shift_t  shift;
     lfsr_t   jump;
     lfsr_t   q;
     lfsr_t   low;
@@ -65,7 +65,7 @@ module mbp_cgen_jump
 
   function automatic jump_prep_t prepare(input jump_src_t src, input lfsr_t jump);
     jump_prep_t result;
-    result.jump_top = (jump & src.low) << src.shift;
+    result.shift    = src.shift;
     result.jump     = jump & src.low;
     result.q        = low_part(src.poly, src.low);
     result.low      = src.low;
@@ -106,18 +106,18 @@ module mbp_cgen_jump
   // Top bits of the rows G(r) = x^r J mod p, in the next cycle
   // ==========================================================================
 
-  // With bit d-1 at the top, row r+1 is row r shifted, plus q when the top
-  // bit of row r was set. The top bits t(r) therefore obey
-  // t(r) = J(24-r) + sum of q(25-k) t(r-k), and their series is J's times
-  // the polynomial's inverse series. A series still on its way in the write
-  // cycle arrives now. Both products are formed and the late one is picked
-  // at the end, so the pick is not in series with a product.
+  // Row r+1 is row r shifted, plus q when the top bit of row r was set, so
+  // the top bits obey t(r) = J(24-r) + sum of q(25-k) t(r-k) and their series
+  // is J's times the inverse series. A series written in the cycle before the
+  // jump arrives now. Both products are formed, so the pick stays off them.
   function automatic jump_plan_t plan(input jump_prep_t prep, input logic series_late,
                                       input series_t late_series);
     jump_plan_t result;
+    lfsr_t      jump_top;
     series_t    jump_series;
+    jump_top = prep.jump << prep.shift;
     for (int r = 0; r < SERIES_W; r++) begin
-      jump_series[r] = (WIDTH - 1 - r >= 0) ? prep.jump_top[WIDTH-1-r] : 1'b0;
+      jump_series[r] = (WIDTH - 1 - r >= 0) ? jump_top[WIDTH-1-r] : 1'b0;
     end
     result.tops = series_late ? series_mul(jump_series, late_series) :
         series_mul(jump_series, prep.series);
