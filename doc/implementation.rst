@@ -426,6 +426,42 @@ In both builds the worst memory path now runs from the descriptor grant
 copy through the wrap compare of an opening step to a macro enable (34
 levels in the minimal build).
 
+The worst path of the code generator ran from the controller's register
+bus request through the decoder's master select and the context select of
+a jump write into the prepared jump (``prep_b_q``, 20 levels). Its last
+levels were the shift that puts bit d-1 of the jump polynomial at the top.
+The write cycle now keeps the masked polynomial with its shift, and the
+plan cycle aligns it ahead of the series product and still leaves 814.5 ps
+spare (``plan_b_q``). The jump lands in the same cycle as before, so the
+register timing is unchanged.
+
+The table below gives the code generator's figures from ``make synth`` on
+the RTL of commit ``28ec891``, before the change, and of commit
+``2b12a0a``, after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Before
+     - After
+   * - Worst slack of ``mbp_cgen``
+     - -22.8 ps
+     - +217.9 ps
+   * - Worst slack at ``prep_b_q``
+     - -22.8 ps
+     - +770.3 ps
+   * - Worst slack at ``prep_a_q``
+     - +9.2 ps
+     - +474.6 ps
+   * - Area
+     - 6,600.6 um²
+     - 6,585.8 um²
+
+The worst path of the code generator is now the landing of a jump, from
+the state of one context to that of another (23 levels).
+
 Layout Results
 ==============
 
