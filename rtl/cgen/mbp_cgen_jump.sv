@@ -65,13 +65,13 @@ module mbp_cgen_jump
 
   function automatic jump_prep_t prepare(input jump_src_t src, input lfsr_t jump);
     jump_prep_t result;
-    result.shift    = src.shift;
-    result.jump     = jump & src.low;
-    result.q        = low_part(src.poly, src.low);
-    result.low      = src.low;
-    result.fib      = src.fib;
-    result.hold     = !src.low[0];
-    result.series   = src.series;
+    result.shift  = src.shift;
+    result.jump   = jump & src.low;
+    result.q      = low_part(src.poly, src.low);
+    result.low    = src.low;
+    result.fib    = src.fib;
+    result.hold   = !src.low[0];
+    result.series = src.series;
     return result;
   endfunction
 
