@@ -114,8 +114,10 @@ simulator, with assertions on. Every unit and top-level test starts the
 design's registers random on one of its seeds. `make lint` and `make elab`
 check both shipped builds, `make mutants` runs the mutant table, `make
 formal` runs the proofs, `make coverage` measures line, branch and cover
-point coverage, `make model` runs the ownership models, and `make synth`
-and `make pnr` run synthesis and the layout flow. `.ci/run` installs what
+point coverage, `make model` runs the ownership models, `make synth`
+and `make pnr` run synthesis and the layout flow, `make lec` checks a
+routed unit against its RTL by equivalence, and `make gls` runs top-level
+tests on the synthesized netlist from unknown state. `.ci/run` installs what
 the flow needs and runs `make lint test elab mutants formal coverage` with
 the coverage gate on. The tools that run each step, and their versions,
 are listed in [tools/README.rst](tools/README.rst).
