@@ -58,7 +58,6 @@ module mbp_ctl
   logic     [NUM_HWLOOPS-1:0][LOOP_PC_W-1:0] loop_end;
   logic     [NUM_HWLOOPS-1:0][     XLEN-1:0] loop_count;
   logic     [NUM_HWLOOPS-1:0]                loop_step;
-  logic     [NUM_HWLOOPS-1:0]                loop_restore;
 
   // Decode
   logic                                      id_valid_q;
@@ -150,6 +149,7 @@ module mbp_ctl
   logic                                      wfi_request;
   logic                                      ex_hold;
   logic                                      ex_leave;
+  logic                                      ex_ok_early;
   logic                                      ex_ok;
   logic                                      ex_redirect;
   logic     [       XLEN-1:0]                ex_redirect_pc;
@@ -259,7 +259,7 @@ module mbp_ctl
       .csr_addr_i     (ex_instr_q[31:20]),
       .csr_wdata_i    (csr_wdata),
       .count_step_i   (loop_step),
-      .count_restore_i(loop_restore),
+      .count_restore_i(mem_loop_step_q),
       .loop_start_o   (loop_start),
       .loop_end_o     (loop_end),
       .loop_count_o   (loop_count)
@@ -594,14 +594,19 @@ module mbp_ctl
 
   assign ex_hold = ex_request && ((ex_decoded_q.is_div && !div_last) || vec_wait);
   assign ex_leave = ex_valid_q && !mem_trap && !ex_hold;
-  assign ex_ok = ex_leave && !irq_take && !ex_exception;
+
+  // The trap in MEM comes last, behind the register bus error, so it is
+  // left out of ex_ok_early and applied at the last level
+  assign ex_ok_early = ex_valid_q && !ex_hold && !(irq_due && !ex_decoded_q.is_div) && !ex_exception;
+  assign ex_ok = ex_ok_early && !mem_trap;
 
   assign ex_redirect = jump_request && !mem_trap;
   assign ex_redirect_pc = ex_decoded_q.is_mret ? mepc : jump_target;
   assign wfi_enter = wfi_request && !mem_trap;
 
-  // A loop end that jumps keeps its count
-  assign loop_step = (ex_ok && !ex_redirect) ? ex_loop_step_q : '0;
+  // A loop end that jumps keeps its count. Fetch drops the step in a trap
+  // cycle.
+  assign loop_step = (ex_ok_early && !jump_request) ? ex_loop_step_q : '0;
 
   always_comb begin
     unique case (ex_decoded_q.res)
@@ -617,10 +622,15 @@ module mbp_ctl
   // ==========================================================================
   assign csr_operand = ex_decoded_q.funct3[2] ? XLEN'(ex_decoded_q.rs1) : rs1_value;
 
+  // Of the EX traps only a fetch fault can reach a CSR instruction, because
+  // the decoder clears is_csr when it finds one illegal. The access leaves
+  // the address and length checks out, so forwarded load data reaches the
+  // CSRs as write data only.
+
   mbp_ctl_csr u_csr (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .access_i     (ex_valid_q && ex_decoded_q.is_csr && !irq_due && !ex_exception),
+      .access_i     (ex_valid_q && ex_decoded_q.is_csr && !irq_due && !ex_fault_q),
       .write_i      (ex_decoded_q.csr_write),
       .addr_i       (ex_instr_q[31:20]),
       .op_i         (ex_decoded_q.funct3[1:0]),
@@ -638,7 +648,7 @@ module mbp_ctl
       .mret_i       (ex_ok && ex_decoded_q.is_mret),
       .mtvec_o      (mtvec),
       .mepc_o       (mepc),
-      .retire_i     (mem_retire),
+      .mem_valid_i  (mem_valid_q),
       .mem_pending_i(mem_valid_q && !mem_exception_q),
       .irq_ext_i    (job.irq_ext),
       .irq_allow_i  (job.irq_allow),
@@ -741,8 +751,6 @@ module mbp_ctl
     end
   end
   assign mem_retire   = mem_valid_q && !mem_trap;
-
-  assign loop_restore = mem_trap ? mem_loop_step_q : '0;
 
   mbp_ctl_tcm u_tcm (
       .clk_i           (clk_i),

@@ -33,8 +33,9 @@ module mbp_ctl_csr
     output logic [XLEN-1:0] mtvec_o,
     output logic [XLEN-1:0] mepc_o,
 
-    // Retire count: an instruction leaving MEM, and one still in MEM
-    input logic retire_i,
+    // Retire count: an instruction in MEM, which retires unless it traps,
+    // and one still in MEM that raised no trap in EX
+    input logic mem_valid_i,
     input logic mem_pending_i,
 
     // Interrupt sources
@@ -64,7 +65,8 @@ module mbp_ctl_csr
   logic [XLEN-1:0] mip;
   logic [XLEN-1:0] wdata;
   logic            we_early;
-  logic            we;
+  logic [    63:0] minstret_next;
+  logic            minstret_skip;
   logic [    63:0] mcycle_step;
   logic [    63:0] mcycle_written;
   logic            due_alu;
@@ -118,10 +120,11 @@ module mbp_ctl_csr
     endcase
   end
 
-  // access_i does not wait for a trap in MEM, which cancels the write here
+  // access_i does not wait for a trap in MEM, which takes priority over the
+  // write in every register below. we_o leaves the trap out as well, and
+  // fetch applies it at its last level.
   assign we_early = access_i && write_i;
-  assign we       = we_early && !trap_i;
-  assign we_o     = we;
+  assign we_o     = we_early;
   assign wdata_o  = wdata;
 
   // ==========================================================================
@@ -146,7 +149,7 @@ module mbp_ctl_csr
     end else if (mret_i) begin
       mie_bit_q <= mpie_q;
       mpie_q    <= 1'b1;
-    end else if (we) begin
+    end else if (we_early) begin
       unique case (addr_i)
         CSR_MSTATUS: begin
           mie_bit_q <= wdata[MSTATUS_MIE];
@@ -177,25 +180,31 @@ module mbp_ctl_csr
 
   // A write to minstret stores the value as written and skips the
   // retire of the writing instruction in the next cycle, so no decrement
-  // follows the 64-bit add of minstret_seen.
+  // follows the 64-bit add of minstret_seen. A trap in MEM neither writes
+  // nor retires, so it holds minstret at the last level.
+  always_comb begin
+    minstret_next = minstret_q;
+    minstret_skip = 1'b0;
+    if (we_early && addr_i == CSR_MINSTRET) begin
+      minstret_next = {minstret_seen[63:XLEN], wdata};
+      minstret_skip = 1'b1;
+    end else if (we_early && addr_i == CSR_MINSTRETH) begin
+      minstret_next = {wdata, minstret_seen[XLEN-1:0]};
+      minstret_skip = 1'b1;
+    end else if (mem_valid_i && !minstret_skip_q) begin
+      minstret_next = 64'(prefix_add(minstret_q, 64'd0, 1'b1));
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       mcycle_q        <= '0;
       minstret_q      <= '0;
       minstret_skip_q <= 1'b0;
     end else begin
-      mcycle_q <= trap_i ? mcycle_step : mcycle_written;
-
-      minstret_skip_q <= 1'b0;
-      if (we && addr_i == CSR_MINSTRET) begin
-        minstret_q      <= {minstret_seen[63:XLEN], wdata};
-        minstret_skip_q <= 1'b1;
-      end else if (we && addr_i == CSR_MINSTRETH) begin
-        minstret_q      <= {wdata, minstret_seen[XLEN-1:0]};
-        minstret_skip_q <= 1'b1;
-      end else if (retire_i && !minstret_skip_q) begin
-        minstret_q <= 64'(prefix_add(minstret_q, 64'd0, 1'b1));
-      end
+      mcycle_q        <= trap_i ? mcycle_step : mcycle_written;
+      minstret_q      <= trap_i ? minstret_q : minstret_next;
+      minstret_skip_q <= !trap_i && minstret_skip;
     end
   end
 

@@ -29,7 +29,8 @@ module mbp_ctl_fetch
     output logic                   if_fault_o,
     output logic [NUM_HWLOOPS-1:0] if_loop_step_o,
 
-    // Loop CSRs, written and counted in EX
+    // Loop CSRs, written and counted in EX unless trap_i, and given back
+    // by trap_i
     input logic                   csr_we_i,
     input logic [           11:0] csr_addr_i,
     input logic [       XLEN-1:0] csr_wdata_i,
@@ -147,14 +148,16 @@ module mbp_ctl_fetch
   assign write_end[1]   = csr_we_i && (csr_addr_i == CSR_LP1_END);
   assign write_count[1] = csr_we_i && (csr_addr_i == CSR_LP1_COUNT);
 
-  // A trap in MEM gives back the count its instruction took in EX. Both
-  // sums are built from count_q alone and picked by one-hot selects, so the
-  // late trap and step decisions do not run ahead of a carry chain.
+  // A trap in MEM gives back the count its instruction took in EX, and
+  // cancels the write and step of the instruction in EX. Both sums are built
+  // from count_q alone, and the trap picks the count at the last level,
+  // because it comes behind the register bus error.
   for (genvar l = 0; l < NUM_HWLOOPS; l++) begin : g_loop
     logic [XLEN-1:0] count_up;
     logic [XLEN-1:0] count_down;
+    logic [XLEN-1:0] count_run;
+    logic [XLEN-1:0] count_trap;
     logic            pick_write;
-    logic            pick_up;
     logic            pick_down;
     logic            pick_hold;
 
@@ -162,12 +165,13 @@ module mbp_ctl_fetch
     assign count_down = count_q[l] - XLEN'(1);
 
     assign pick_write = write_count[l];
-    assign pick_up = !write_count[l] && count_restore_i[l];
-    assign pick_down  = !write_count[l] && !count_restore_i[l] && count_step_i[l] && count_q[l] != '0;
-    assign pick_hold = !(pick_write || pick_up || pick_down);
+    assign pick_down = !write_count[l] && count_step_i[l] && count_q[l] != '0;
+    assign pick_hold = !(pick_write || pick_down);
 
-    assign count_next[l] = ({XLEN{pick_write}} & csr_wdata_i) | ({XLEN{pick_up}} & count_up) |
-        ({XLEN{pick_down}} & count_down) | ({XLEN{pick_hold}} & count_q[l]);
+    assign count_run = ({XLEN{pick_write}} & csr_wdata_i) | ({XLEN{pick_down}} & count_down) |
+        ({XLEN{pick_hold}} & count_q[l]);
+    assign count_trap = count_restore_i[l] ? count_up : count_q[l];
+    assign count_next[l] = trap_i ? count_trap : count_run;
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -177,10 +181,10 @@ module mbp_ctl_fetch
         ahead_q[l] <= '0;
         resync_q[l] <= 1'b0;
       end else begin
-        if (write_start[l]) begin
+        if (write_start[l] && !trap_i) begin
           start_q[l] <= csr_wdata_i[ITCM_AW-1:2];
         end
-        if (write_end[l]) begin
+        if (write_end[l] && !trap_i) begin
           end_q[l] <= csr_wdata_i[ITCM_AW-1:2];
         end
         count_q[l]  <= count_next[l];
