@@ -379,6 +379,47 @@ The worst path that starts in the controller ends in the code generator
 (``mem_valid_q`` to ``prep_b_q`` of ``mbp_cgen``, +68.5 ps), so it counts
 for that unit.
 
+The controller's worst paths then ended at the loop counts (``count_q`` of
+``mbp_ctl_fetch.sv``), ``minstret`` and ``mtval``, at -49.0 ps in the
+minimal build. Two late decisions reached them through their select logic.
+The trap of the memory stage follows the register bus error, which returns
+through the register decoder and the decode of the target unit, and it ran
+through the CSR write enable, the loop step and the restore select of each
+count. The CSR access also waited for the address and length checks of
+execute, which take forwarded DTCM load data through the address adder.
+
+Both decisions are now kept off that logic. The CSR write enable and the
+loop step are built without the trap, and the trap picks the loop counts,
+``minstret`` and ``mcycle`` at the last multiplexer level, where it holds
+or restores the value. The CSR access waits only for a fetch fault,
+because the decoder clears ``is_csr`` of an illegal instruction and no
+other trap of execute can reach a CSR instruction. The visible timing is
+unchanged.
+
+The table below gives the controller's worst slack from ``make synth`` and
+``make synth SYNTH_BUILD=min`` on commit ``28ec891``, before the change,
+and on commit ``e347768``, after it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Build
+     - Before
+     - After
+   * - Default
+     - +150.4 ps
+     - +200.6 ps
+   * - Minimal
+     - -49.0 ps
+     - +288.4 ps
+
+After the change the worst controller path of the default build runs from
+DTCM load data into the multiplier's partial products (``sum_q`` of
+``mbp_ctl_mul.sv``, 40 levels), and that of the minimal build from the
+decode stage to the branch target register (``ex_target_q``). The loop
+counts are left with +249.3 ps and +525.8 ps.
+
 The worst paths of the memory end at the macro address and enable pins
 in the cycle in which a step enters its bank. They started at the core
 reset register of the global page, whose net reaches most of the design
