@@ -596,7 +596,7 @@ module mbp_ctl
   assign ex_leave = ex_valid_q && !mem_trap && !ex_hold;
 
   // The trap in MEM comes last, behind the register bus error, so it is
-  // left out of ex_ok_early and applied at the last level
+  // left out of ex_ok_early and applied at the last level.
   assign ex_ok_early = ex_valid_q && !ex_hold && !(irq_due && !ex_decoded_q.is_div) && !ex_exception;
   assign ex_ok = ex_ok_early && !mem_trap;
 
@@ -626,7 +626,6 @@ module mbp_ctl
   // the decoder clears is_csr when it finds one illegal. The access leaves
   // the address and length checks out, so forwarded load data reaches the
   // CSRs as write data only.
-
   mbp_ctl_csr u_csr (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -750,7 +749,7 @@ module mbp_ctl
       trap_tval  = mem_addr_q;
     end
   end
-  assign mem_retire   = mem_valid_q && !mem_trap;
+  assign mem_retire = mem_valid_q && !mem_trap;
 
   mbp_ctl_tcm u_tcm (
       .clk_i           (clk_i),
