@@ -90,11 +90,9 @@ Synthesis Results
 
 The figures below were measured by ``make synth`` (default build) and
 ``make synth SYNTH_BUILD=min`` (the build with the front end, the code
-generator and the butterfly removed) on the RTL of commit ``2ef6bb2``, with
-every unit built. Two later changes, the front-end port tie-off of the
-build without the front end and the front end's use of the DMA's FIFO
-module, were not synthesized again. Area counts cells and macros. The table
-below gives the whole design.
+generator and the butterfly removed) on the RTL of commit ``a57205b``, with
+every unit built. Area counts cells and macros. The table below gives the
+whole design.
 
 .. list-table::
    :header-rows: 1
@@ -105,49 +103,50 @@ below gives the whole design.
      - Minimal build
      - Target
    * - Cells, macros included
-     - 329,770
-     - 188,511
+     - 328,559
+     - 187,078
      -
    * - Registers (flop bits)
-     - 47,590
-     - 28,619
+     - 47,588
+     - 28,672
      -
    * - Macros
      - 152
      - 152
      -
    * - Area
-     - 117,895 um²
-     - 98,994 um²
+     - 117,655.7 um²
+     - 98,727.4 um²
      -
    * - Of which macros
-     - 73,613 um²
-     - 73,613 um²
+     - 73,612.8 um²
+     - 73,612.8 um²
      -
    * - Worst slack, netlist timing
-     - -17.2 ps
-     - -108.3 ps
+     - +189.3 ps
+     - +48.7 ps
      - 0 ps
    * - Total negative slack, netlist timing
-     - -158.3 ps
-     - -6,302.8 ps
+     - 0.0 ps
+     - 0.0 ps
      - 0 ps
    * - Failing endpoints, netlist timing
-     - 10
-     - 113
+     - 0
+     - 0
      - 0
    * - Worst slack, synthesis estimate of the layout
-     - +24 ps
-     - +18 ps
+     - +1 ps
+     - +2 ps
      - 0 ps
 
 Two slack figures are given. The netlist timing uses ideal clocks and wires
 estimated from fan-out, with no buffering or sizing. The synthesis estimate
 adds the buffering and repair that layout will do. Synthesis trades any
 slack beyond its own estimate for area, so the netlist timing of one unit
-moves from run to run when another unit changes, by up to some 130 ps on
-the controller's longest paths in the runs of this landing. The layout of a
-unit is the figure that counts for release.
+moves from run to run when another unit changes. In the runs of this
+landing the same sequencer RTL gave +48.7 ps to +254.3 ps, and the code
+generator, before its change in section Worst Paths, -22.8 ps to +226.6 ps.
+The layout of a unit is the figure that counts for release.
 
 The units are kept as modules of their own in synthesis, so that each can
 be counted. The table below gives their figures from the same two runs. A
@@ -166,174 +165,163 @@ unit's slack is that of the worst path ending in it.
      - Slack, minimal build (ps)
      - Failing, minimal build
    * - mbp_ctl
-     - 17,054
+     - 17,099
      - 2,458
-     - 31,816.0
-     - +22.6
+     - 31,817.3
+     - +189.3
      - 0
-     - -108.3
-     - 73
+     - +288.4
+     - 0
    * - mbp_vseq (ALU)
-     - 6,242
+     - 6,212
      - 1,271
-     - 842.4
-     - +192.9
+     - 841.7
+     - +206.7
      - 0
-     - +122.8
+     - +48.7
      - 0
    * - mbp_vlsu (ALU)
-     - 6,116
+     - 6,129
      - 1,807
-     - 911.7
-     - +338.1
+     - 910.9
+     - +371.7
      - 0
-     - +577.3
+     - +681.5
      - 0
    * - mbp_calu
-     - 63,341
+     - 63,347
      - 6,632
-     - 7,978.4
-     - +374.5
+     - 7,985.7
+     - +350.5
      - 0
-     - +373.2
+     - +357.8
      - 0
    * - mbp_mac_cluster
-     - 38
+     - 58
      - 0
-     - 3.8
+     - 7.1
      - none
      - 0
      - none
      - 0
    * - mbp_vseq (MAC)
-     - 5,660
+     - 5,634
      - 1,209
-     - 768.5
-     - +233.9
+     - 772.6
+     - +394.9
      - 0
-     - +243.3
+     - +146.8
      - 0
    * - mbp_vlsu (MAC)
      - 4,131
      - 1,258
-     - 614.3
-     - +369.1
+     - 615.0
+     - +358.4
      - 0
-     - +634.9
+     - +531.4
      - 0
    * - mbp_cmac
-     - 26,537
+     - 26,712
      - 3,098
-     - 3,623.7
-     - +169.4
+     - 3,643.4
+     - +205.0
      - 0
-     - +167.5
+     - +129.8
      - 0
    * - mbp_mem
-     - 21,871
-     - 1,112
-     - 46,875.6
-     - -17.2
-     - 10
-     - -40.1
-     - 40
-   * - mbp_xbar
-     - 14,322
-     - 2,385
-     - 2,044.8
-     - +133.1
+     - 20,153
+     - 1,104
+     - 46,564.8
+     - +378.1
      - 0
-     - +46.5
+     - +134.2
+     - 0
+   * - mbp_xbar
+     - 14,377
+     - 2,433
+     - 2,056.6
+     - +515.2
+     - 0
+     - +619.2
      - 0
    * - mbp_dma
-     - 21,417
+     - 21,544
      - 5,941
-     - 3,141.5
-     - +514.0
+     - 3,155.9
+     - +366.0
      - 0
-     - +517.7
+     - +551.4
      - 0
    * - mbp_dma_host
-     - 586
+     - 587
      - 169
-     - 85.6
-     - +1288.2
+     - 85.7
+     - +1278.1
      - 0
-     - +1352.6
+     - +1347.8
      - 0
    * - mbp_dma_mbx
      - 1,071
-     - 290
-     - 153.3
-     - +1469.3
+     - 288
+     - 152.9
+     - +1577.8
      - 0
-     - +1320.2
+     - +1604.0
      - 0
    * - mbp_dfe
-     - 67,306
+     - 67,147
      - 13,368
-     - 9,840.3
-     - +210.6
+     - 9,823.8
+     - +221.6
      - 0
      - absent
      - -
    * - mbp_evt
-     - 20,914
+     - 20,802
      - 2,704
-     - 2,573.9
-     - +421.6
+     - 2,577.5
+     - +499.5
      - 0
-     - +777.4
+     - +714.0
      - 0
    * - mbp_regdec
-     - 279
+     - 253
      - 9
-     - 32.1
-     - +1827.1
+     - 31.4
+     - +1886.8
      - 0
-     - +1948.2
+     - +1957.9
      - 0
    * - mbp_glb
-     - 42
+     - 49
      - 6
-     - 4.7
-     - +1678.0
+     - 5.2
+     - +1769.1
      - 0
-     - +1775.6
+     - +1794.3
      - 0
    * - mbp_cgen
-     - 52,735
-     - 3,873
-     - 6,575.7
-     - +81.7
+     - 53,126
+     - 3,833
+     - 6,597.6
+     - +196.7
      - 0
      - absent
      - -
    * - mbp_top
-     - 108
+     - 128
      - 0
-     - 8.6
-     - +1339.1
+     - 10.4
+     - +1373.3
      - 0
      - +1424.0
      - 0
 
-The failing paths of the two runs are these:
-
-- In the default build, ``mbp_mem`` misses by 17.2 ps from an address
-  generator's stride register to a macro address (23 levels). The same
-  memory RTL met with +53.2 ps to +176.7 ps in the other runs of this
-  landing.
-- In the minimal build, ``mbp_ctl`` misses by 108.3 ps from the DTCM tile
-  select of a load, forwarded into a branch compare, to the ITCM macro
-  address (39 levels), and ``mbp_mem`` by 40.1 ps from the core reset to a
-  macro enable. The controller path met with +22.6 ps in the default build
-  and with +166.9 ps in the controller's own synthesis run after the
-  changes of section Worst Paths.
-
-The controller path has had two rounds of changes in this landing (section
-Worst Paths) and the memory address path one in an earlier landing. Both
-misses are listed in the known issues with their best figures.
+Every unit meets 2.713 ns in both runs. The smallest margins are those of
+the ALU cluster's sequencer in the minimal build (+48.7 ps, from the queue
+level to the decoded instruction of the next step) and of the controller
+in the default build (+189.3 ps, from the register-bus request to the ITCM
+macro address).
 
 Worst Paths
 ===========
@@ -521,7 +509,11 @@ The units in the table below were each taken through the full flow by
 routed netlist of each was then checked by ``make lec PNR_UNIT=<unit>``. The
 runs used the RTL, layout settings and constraints of commit ``2b37e6c``
 with the flow of commit ``8650dd0``, which aligns the port clock with the
-built tree (section Constraints). Each unit is synthesized alone with its
+built tree (section Constraints). ``mbp_mem`` was run again on commit
+``119c153`` and ``mbp_ctl`` on commit ``a57205b``, after the timing changes
+of section Worst Paths, and their rows give those runs. ``mbp_xbar`` has
+changed since its run (its bank grants are registered with the next core
+reset), and its figures belong to the older RTL. Each unit is synthesized alone with its
 default parameters, so ``mbp_vseq`` and ``mbp_vlsu`` are the versions of
 the ALU cluster. The cell count is that of this synthesis, before any
 buffering or repair, and it differs from the figures of section Synthesis
@@ -546,9 +538,9 @@ corner of the worst path in parentheses.
      - Equivalence
      - Command
    * - ``mbp_ctl``
-     - 16,887
-     - +28.4 (WC)
-     - -50.2 (BC)
+     - 17,188
+     - +44.9 (WC)
+     - +31.5 (BC)
      - 0
      - pass (exit 0)
      - ``make pnr PNR_UNIT=mbp_ctl PNR_CORES=3``, ``make lec PNR_UNIT=mbp_ctl``
@@ -581,9 +573,9 @@ corner of the worst path in parentheses.
      - pass (exit 0)
      - ``make pnr PNR_UNIT=mbp_cmac PNR_CORES=3``, ``make lec PNR_UNIT=mbp_cmac``
    * - ``mbp_mem``
-     - 21,715
-     - +132.6 (WC)
-     - +21.4 (WC)
+     - 19,576
+     - +158.1 (WC)
+     - +22.1 (BC)
      - 0
      - pass (exit 0)
      - ``make pnr PNR_UNIT=mbp_mem PNR_CORES=3``, ``make lec PNR_UNIT=mbp_mem``
@@ -627,9 +619,9 @@ well.
      - Worst setup path between registers (WC)
      - Worst hold path
    * - ``mbp_ctl``
-     - ``job.irq_allow`` to ``mac_vq.push``, +28.4 ps (WC)
-     - ``u_tcm.g_lane[0].u_dtcm.g_macros.sel_q[1]`` to ``u_tcm.u_itcm.g_macros.g_tile[7].g_m2048x39.u_macro``, +423.7 ps
-     - ``ex_decoded_q[3]`` to ``alu_vq.push``, -50.2 ps (BC)
+     - ``alu_vq.faulted`` to ``mac_vq.push``, +44.9 ps (WC)
+     - a DTCM macro to ``mem_result_q[31]``, +396.4 ps
+     - ``job.irq_allow`` to ``alu_vq.push``, +31.5 ps (BC)
    * - ``mbp_xbar``
      - ``regbus.wdata[4]`` to ``regbus.err``, +14.6 ps (WC)
      - ``winner_q[27]`` to ``u_regs.wr_count_q[127]``, +1205.3 ps
@@ -647,9 +639,9 @@ well.
      - ``g_lane[0].u_lane.acc_im_q[1]`` to ``u_dump.sum_im_q[41]``, +315.4 ps
      - ``g_lane[0].u_lane.out_im_q[18]`` to ``store_o[2]``, +20.5 ps (BC)
    * - ``mbp_mem``
-     - ``g_bank[1].u_bank.rcount_q[2]`` to ``banks[1].rdata[78]``, +132.6 ps (WC)
-     - ``g_bank[6].u_bank.u_agen.stride_q[11]`` to ``g_bank[6].u_bank.g_sub[2].u_ram.g_macros.g_tile[0].g_m256x32.u_macro``, +408.7 ps
-     - ``banks[6].wdata[74]`` to ``g_bank[6].u_bank.g_sub[1].u_ram.g_macros.g_tile[0].g_m256x32.u_macro``, +21.4 ps (WC)
+     - ``g_bank[0].u_bank.rcount_q[2]`` to ``banks[0].rdata[45]``, +158.1 ps (WC)
+     - not taken from this run's reports
+     - ``g_bank[7].u_bank.rvalid_q`` to ``banks[7].rvalid``, +22.1 ps (BC)
    * - ``mbp_vseq``
      - ``refused_i`` to ``step_o[246]``, +107.5 ps (WC)
      - ``popped_q`` to ``bank_count_q[2][3]``, +824.5 ps
@@ -841,31 +833,23 @@ Misses
 
 The following items are not met or were not run.
 
-- The netlist timing of ``make synth`` misses 2.713 ns in ``mbp_mem``
-  (-17.2 ps) in the default build, and in ``mbp_ctl`` (-108.3 ps) and
-  ``mbp_mem`` (-40.1 ps) in the minimal build (section Synthesis Results).
-- ``mbp_ctl`` misses hold by 50.2 ps at the fast corner, from
-  ``ex_decoded_q[3]`` to the output ``alu_vq.push``, and a second endpoint,
-  ``mac_vq.push``, misses too (total -89.7 ps). Both outputs are also
-  reached from inputs through logic, and the worst setup path of the unit,
-  from ``job.irq_allow`` to ``mac_vq.push``, has +28.4 ps. The hold repair
-  of global route left both misses, because the buffers they need would
-  take setup slack that setup repair could not win back. The spread of the
-  port clock between the corners (section Constraints) takes some 190 ps
-  of the window on these paths. An earlier run of the same RTL with the
-  port clock at a latency of 0, which the flow gave before commit
-  ``8650dd0``, met setup (+32.4 ps) and hold (+35.1 ps).
 - ``mbp_cgen`` has 53,734 cells in its own synthesis, over 40,000, and no
   parameter reduces it. ``mbp_calu`` and ``mbp_dfe`` are over 40,000 cells
-  in the same way (63,341 and 67,306 cells in the full design). None of
+  in the same way (63,347 and 67,147 cells in the full design). None of
   them was laid out.
 - The MAC cluster's versions of ``mbp_vseq`` and ``mbp_vlsu`` were not laid
   out, because ``make pnr`` builds a unit with its default parameters.
   ``mbp_dma_host``, ``mbp_dma_mbx``, ``mbp_regdec``, ``mbp_glb``,
   ``mbp_mac_cluster`` and the glue of ``mbp_top`` were not laid out either.
-- The layout figures of ``mbp_ctl`` and ``mbp_mem`` hold for the RTL of
-  commit ``2b37e6c``. A later change to either unit needs a new run of both
-  targets.
+- The layout figures of ``mbp_xbar``, ``mbp_vseq`` and ``mbp_vlsu`` hold for
+  the RTL of commit ``2b37e6c``. The crossbar and the sequencer have changed
+  since (the registered grants and the split of the sequencer into modules)
+  and were not laid out again.
+- The hold margins of ``mbp_xbar`` (+0.9 ps) and ``mbp_vlsu`` (+2.4 ps) are
+  thin. An earlier run of the controller at commit ``2b37e6c`` failed hold
+  by 50.2 ps on port-to-port paths, which the spread of the port clock
+  between the corners narrows by some 190 ps. The run at ``a57205b`` met
+  with +31.5 ps.
 - The synthesized netlist runs nine top-level tests at most (section
   Gate-Level Simulation), without timing and without the checks that bind
   into the units. The job tests, in which the trigger unit starts

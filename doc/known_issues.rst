@@ -18,10 +18,10 @@ found by a test, a probe or by reading the design, each with its reason.
 
    * - Item
      - Reason
-   * - Setup at 2.713 ns not met in every full-design synthesis run
-     - ``make synth`` of the default build misses by 17.2 ps in ``mbp_mem`` (10 endpoints, an address generator's stride register to a macro address), and ``make synth SYNTH_BUILD=min`` misses by 108.3 ps in ``mbp_ctl`` (73 endpoints, a DTCM load forwarded into a branch compare to the ITCM macro address) and by 40.1 ps in ``mbp_mem`` (the core reset to a macro enable). Every other unit meets in both builds. Synthesis trades spare slack for area, so a unit's netlist timing moves with changes in other units: the same memory RTL met with +53.2 ps to +176.7 ps and the same controller path with +22.6 ps to +166.9 ps in the other runs of this landing. The controller had two rounds of changes on its paths in this landing (the register-bus load, the multiply, the trap from a rejected register access and the fetch address), and the memory address path one in an earlier landing. The best figures are the ones given here
-   * - Layout covers one unit of the finished design
-     - ``make pnr PNR_UNIT=mbp_ctl`` meets at both corners (setup +30.2 ps slow, hold +8.7 ps fast, no router violation) on the controller before its trap path change. ``mbp_xbar`` was laid out before the sub-block check and the registered command check were added. No other unit has been taken through layout, ``mbp_calu`` and ``mbp_dfe`` exceed 40,000 cells and cannot yet be run at reduced size, no routed netlist has been checked by equivalence, and the synthesized netlist has not been simulated from unknown state
+   * - Synthesis margins move from run to run
+     - ``make synth`` and ``make synth SYNTH_BUILD=min`` meet 2.713 ns in every unit at commit ``a57205b`` (worst slack +189.3 ps and +48.7 ps). Synthesis trades spare slack for area, so a unit's netlist timing moves when other units change. The same sequencer RTL gave +48.7 ps to +254.3 ps in the runs of this landing, and before their changes in this landing the code generator missed by 22.8 ps and the controller by 49.0 ps on paths that had met in other runs
+   * - Layout covers eight units
+     - ``make pnr`` and ``make lec`` pass for ``mbp_ctl``, ``mbp_mem``, ``mbp_xbar``, ``mbp_evt``, ``mbp_dma``, ``mbp_cmac`` and the ALU versions of ``mbp_vseq`` and ``mbp_vlsu``. ``mbp_cgen``, ``mbp_calu`` and ``mbp_dfe`` are over 40,000 cells with no parameter that reduces them, and the MAC versions of the sequencer and load and store unit, the DMA host and mailbox, the register decoder, the global page and the top glue were not laid out. ``mbp_xbar``, ``mbp_vseq`` and ``mbp_vlsu`` were laid out before their latest changes. Hold margins are thin in ``mbp_xbar`` (+0.9 ps) and ``mbp_vlsu`` (+2.4 ps), and an earlier controller run failed hold by 50.2 ps on port-to-port paths, because the port clock spans both corners' tree latencies
    * - Gate-level run without delays or bound checks
      - ``make gls`` runs the synthesized netlist with zero delay and no timing checks. The commit and retire comparisons and the assertions bound into the units need RTL names, so on the netlist the tests rely on the programs' own checks, the memory comparison with the model, the port checkers and the known-output check. The job tests and ``top_hard_reset`` have not been run on the netlist. Synthesis turns register bits that never change into constants (1,068 in the run of the implementation chapter), so the start from unknown values cannot expose a missing reset on those
    * - ISA reference covers five controller programs

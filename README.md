@@ -128,25 +128,26 @@ PC, with QEMU in user mode, for the reasons given in tools/README.rst.
 
 ## Measured results
 
-The table below gives the figures measured in this landing (synthesis and coverage on commit 2ef6bb2), each with
+The table below gives the figures measured in this landing (tests, synthesis and coverage on commit a57205b), each with
 the target that measured it.
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Tests | 206 runs pass (109 of them from random registers), none fail | `make test` |
+| Tests | 232 runs pass (122 of them from random registers), none fail | `make test` |
 | Retire-cycle and commit-cycle mismatches in the top-level tests | 0 | `make test` |
-| Jobs started on time (use case 1) | 1,100 of 1,100 due on time start exactly 9 cycles after their sample (jitter 0), beside a DMA under AXI backpressure. 0 mismatches in 121,249 commits, 2,200 vector retires and 87,898 buffer writes | `make test` (`top_job_chain`) |
+| Jobs started on time (use case 1) | 1,100 of 1,100 due on time start exactly 9 cycles after their sample (jitter 0), beside a DMA under AXI backpressure. 0 mismatches in 120,634 commits, 2,200 vector retires and 88,745 buffer writes | `make test` (`top_job_chain`) |
 | Despread and combining (use case 2) | bit-exact, ALU cluster busy in 99.3% of the despreading phase (target 90%), worst combined-symbol error 6.37 LSB against the stated bound of 36.9 to 53.0 LSB | `make test` (`top_uc2_rake`, `top_uc2_rake_2`) |
 | Multipath search (use case 3) | 4.98 bank reads per output in broadcast mode against 256 for a bank-parallel correlation over each lag's window (ratio 0.0195, target at most 0.125), 32.9 with 8 staggered contexts (ratio 0.152). Every peak equals numpy's argmax | `make test` (`top_uc3_search`) |
 | 1024-point transform (use case 4) | minimum SQNR 58.5 dB over 16 transforms at -6 dBFS (target 55 dB), 3,669 cycles per transform against 3,584 cycles of stage and reorder work | `make test` (`top_mac_fft`) |
 | Front end (use case 5) | bit-exact, at most 0.5 LSB from scipy.signal.lfilter for unsaturated outputs at decimation 1, 2, 4 and 8, every sample stored once at its index | `make test` (`top_dfe_fir`) |
 | Mutants | 30 rows: 25 killed, 5 proved equivalent, none waived | `make mutants` |
-| Formal proofs (crossbar ownership and commands, queue order, job starts) | all proved unbounded | `make formal` |
+| Formal proofs (crossbar ownership and commands, queue order, job starts, front-end store path) | all proved unbounded | `make formal` |
 | Ownership models | no error, 551,808 and 12,808 states (models unchanged since their run) | `make model` |
 | Line and branch coverage of the RTL, test plan cover points | 99.8% of lines, 99.5% of branches (target 90%), 28 of 28 cover points hit | `make coverage` |
-| Worst slack at 2.713 ns, netlist timing | default build -17.2 ps (`mbp_mem`), minimal build -108.3 ps (`mbp_ctl`), every other unit met. Other runs of this landing met in both units | `make synth` |
-| Layout of the controller, slow and fast corners, before its last trap-path change | setup +30.2 ps, hold +8.7 ps, no router violation | `make pnr PNR_UNIT=mbp_ctl` |
+| Worst slack at 2.713 ns, netlist timing | default build +189.3 ps (`mbp_ctl`), minimal build +48.7 ps (`mbp_vseq` of the ALU cluster), every unit met | `make synth` |
+| Layout at the slow and fast corners, eight units | all routed with no router violation, equivalent to their RTL. Controller setup +44.9 ps, hold +31.5 ps. Figures of each unit in doc/implementation.rst | `make pnr`, `make lec` |
+| Synthesized netlist from unknown state | nine top-level tests pass, every output known after reset | `make gls` |
 | DMA throughput without backpressure | 1 row per cycle (1,024 rows in 1,038 cycles) | `make test` (`dma_throughput`) |
 
-The timing figures miss the 368.64 MHz target in some synthesis runs, as
-listed in the known issues.
+Synthesis timing moves from run to run, and some units have not been laid
+out, as listed in the known issues.
