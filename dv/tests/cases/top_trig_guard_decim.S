@@ -101,31 +101,6 @@ handler:
         csrw    mepc, s4
         mret
 
-# Arms trigger a2 on channel a3 with entry a6, a4 samples (may be negative)
-# after DFE_COUNT
-arm_at:
-        li      t0, MBP_DFE_COUNT_LO(0)
-        slli    t1, a3, 8
-        add     t0, t0, t1
-        lw      a0, 0(t0)
-        lw      a1, 4(t0)
-        add     t1, a0, a4
-        sltu    t2, t1, a0
-        srai    t0, a4, 31
-        add     a1, a1, t0
-        add     a1, a1, t2
-        mv      a0, t1
-        li      t0, 0xFFFF
-        and     a1, a1, t0
-        slli    t0, a2, 4
-        li      t1, MBP_EVT_TRIG_INDEX_LO(0)
-        add     t0, t0, t1
-        sw      a0, 0(t0)
-        sw      a1, 4(t0)
-        sw      a6, 8(t0)
-        slli    t1, a3, 4
-        ori     t1, t1, 1
-        sw      t1, -4(t0)
-        ret
+        TRIGGER_LIBRARY
 
         DFE_LIBRARY
