@@ -828,6 +828,13 @@ were the same in an earlier run.
      - 26,336
      - 109 s
 
+All nine tests were run again by ``make gls GLS_TESTS=`` on the synthesis
+netlist of commit ``a57205b`` (328,559 cells, 47,588 registers, 152 macros,
+1,068 register bits turned into constants), after the timing changes of
+section Worst Paths. Each passed with no unknown output, from 2,510 cycles
+out of reset checked in ``top_core_reset`` to 35,636 in ``top_mac_fft``, and
+the nine runs took 9.4 minutes together on a shared machine.
+
 Misses
 ======
 
