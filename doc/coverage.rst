@@ -166,9 +166,11 @@ Results
 =======
 
 The figures below were measured by ``make coverage COVERAGE_GATE=1`` in a
-run of ``.ci/run`` on a clean clone of commit ``2ef6bb2``, with eight test
-jobs. All 206 seeds passed and were counted, all 28 cover points were hit
-and the gate was met. The whole run of ``.ci/run`` took 31 minutes. Most of the
+run of ``.ci/run`` on a clean clone of commit ``a57205b``, with eight test
+jobs. All 232 seeds passed and were counted, all 28 cover points were hit
+and the gate was met. The whole run of ``.ci/run`` took 62 minutes on a
+machine that was running synthesis and layout beside it (31 minutes for
+an earlier commit on an idle one). Most of the
 coverage step goes into the testbench builds, because every parameter and
 hook variant of the top-level testbench is a build of its own.
 
@@ -187,8 +189,8 @@ The following table gives the figures per unit after the exclusions.
      - 365 / 367 (99.5%)
      - 0
    * - cgen
-     - 312 / 312 (100.0%)
-     - 360 / 361 (99.7%)
+     - 314 / 314 (100.0%)
+     - 362 / 363 (99.7%)
      - 0
    * - cmac
      - 841 / 844 (99.6%)
@@ -199,24 +201,24 @@ The following table gives the figures per unit after the exclusions.
      - 4 / 4 (100.0%)
      - 0
    * - ctl
-     - 669 / 669 (100.0%)
-     - 793 / 793 (100.0%)
+     - 674 / 674 (100.0%)
+     - 801 / 801 (100.0%)
      - 24
    * - dfe
-     - 286 / 289 (99.0%)
-     - 287 / 291 (98.6%)
+     - 269 / 272 (98.9%)
+     - 265 / 269 (98.5%)
      - 0
    * - dma
-     - 537 / 537 (100.0%)
-     - 540 / 540 (100.0%)
+     - 530 / 530 (100.0%)
+     - 538 / 538 (100.0%)
      - 3
    * - evt
      - 222 / 223 (99.6%)
      - 259 / 261 (99.2%)
      - 0
    * - mem
-     - 84 / 84 (100.0%)
-     - 98 / 98 (100.0%)
+     - 83 / 83 (100.0%)
+     - 96 / 96 (100.0%)
      - 0
    * - top
      - 71 / 71 (100.0%)
@@ -227,16 +229,16 @@ The following table gives the figures per unit after the exclusions.
      - 194 / 194 (100.0%)
      - 0
    * - vseq
-     - 416 / 416 (100.0%)
-     - 510 / 510 (100.0%)
+     - 422 / 422 (100.0%)
+     - 518 / 518 (100.0%)
      - 0
    * - xbar
      - 184 / 184 (100.0%)
-     - 217 / 223 (97.3%)
+     - 220 / 226 (97.3%)
      - 0
    * - Total
-     - 4,088 / 4,095 (99.8%)
-     - 4,583 / 4,606 (99.5%)
+     - 4,076 / 4,083 (99.8%)
+     - 4,578 / 4,601 (99.5%)
      - 27
 
 The largest holes are the saturation at the positive limit of the front
