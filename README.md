@@ -128,7 +128,7 @@ PC, with QEMU in user mode, for the reasons given in tools/README.rst.
 
 ## Measured results
 
-The table below gives the figures measured in this landing (tests, synthesis and coverage on commit a57205b), each with
+The table below gives the figures measured in this landing (tests, synthesis, gate-level runs and coverage on commit a57205b), each with
 the target that measured it.
 
 | Figure | Result | Measured by |
