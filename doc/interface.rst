@@ -317,6 +317,11 @@ below lists its registers.
      - RO
      - 0x0000_0001
      - Bit 0 core in reset, bit 1 ALU cluster faulted, bit 2 MAC cluster faulted, bit 3 DMA busy
+   * - 0x010
+     - ``GLB_VERSION``
+     - RO
+     - 0x0000_0100
+     - Release of the block. Bits 15:8 major, bits 7:0 minor (1.0)
 
 EVT page
 --------

@@ -33,11 +33,12 @@ module mbp_glb
     known   = 1'b1;
     rdata_d = '0;
     unique case (offset)
-      GLB_ID:    rdata_d = GLB_ID_VALUE;
-      GLB_BUILD: rdata_d = XLEN'({HAS_BUTTERFLY, HAS_CGEN, HAS_DFE});
-      GLB_CTRL:  rdata_d = XLEN'(core_rst_q);
-      GLB_STATUS: rdata_d = XLEN'({dma_busy_i, mac_faulted_i, alu_faulted_i, core_rst_q});
-      default:   known = 1'b0;
+      GLB_ID:      rdata_d = GLB_ID_VALUE;
+      GLB_BUILD:   rdata_d = XLEN'({HAS_BUTTERFLY, HAS_CGEN, HAS_DFE});
+      GLB_CTRL:    rdata_d = XLEN'(core_rst_q);
+      GLB_STATUS:  rdata_d = XLEN'({dma_busy_i, mac_faulted_i, alu_faulted_i, core_rst_q});
+      GLB_VERSION: rdata_d = GLB_VERSION_VALUE;
+      default:     known = 1'b0;
     endcase
   end
 

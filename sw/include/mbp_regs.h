@@ -34,7 +34,9 @@
 #define MBP_GLB_BUILD           (MBP_GLB_BASE + MBP_U(0x004))
 #define MBP_GLB_CTRL            (MBP_GLB_BASE + MBP_U(0x008))
 #define MBP_GLB_STATUS          (MBP_GLB_BASE + MBP_U(0x00C))
+#define MBP_GLB_VERSION         (MBP_GLB_BASE + MBP_U(0x010))
 #define MBP_GLB_ID_VALUE        MBP_U(0x4D425001)
+#define MBP_GLB_VERSION_VALUE   MBP_U(0x00000100)
 #define MBP_GLB_CTRL_CORE_RST   (MBP_U(1) << 0)
 
 /* EVT */

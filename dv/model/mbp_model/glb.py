@@ -9,8 +9,10 @@ GLB_ID = 0x000
 GLB_BUILD = 0x004
 GLB_CTRL = 0x008
 GLB_STATUS = 0x00C
+GLB_VERSION = 0x010
 
 GLB_ID_VALUE = 0x4D42_5001
+GLB_VERSION_VALUE = 0x0000_0100
 CORE_RST = 1
 STATUS_CORE_RESET = 1
 STATUS_ALU_FAULT = 2
@@ -43,6 +45,8 @@ class Global(RegisterDevice):
             return GLB_ID_VALUE
         if offset == GLB_BUILD:
             return self.build_word()
+        if offset == GLB_VERSION:
+            return GLB_VERSION_VALUE
         if offset == GLB_CTRL:
             return int(self.core_reset)
         if offset == GLB_STATUS:
@@ -66,7 +70,7 @@ class Global(RegisterDevice):
 
     def write(self, address, value, cycle):
         offset = self.offset(address)
-        return offset in (GLB_ID, GLB_BUILD, GLB_STATUS)
+        return offset in (GLB_ID, GLB_BUILD, GLB_STATUS, GLB_VERSION)
 
     # ------------------------------------------------------------------------
     # Host side

@@ -176,6 +176,7 @@ def _register_table():
     add(0, 0x004, RO, 0x7)
     add(0, 0x008, NO_CTL_WRITE, 0)
     add(0, 0x00C, RO, 0)
+    add(0, 0x010, RO, 0x0000_0100)
 
     # EVT
     add(1, 0x000, W1C)

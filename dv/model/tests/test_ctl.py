@@ -231,7 +231,7 @@ class Traps(unittest.TestCase):
             (0x1_2000, load("lw", "a0", "a1", 0), 5),
             (0x3_0000, load("lw", "a0", "a1", 0), 5),
             (0x2_9000, load("lw", "a0", "a1", 0), 5),
-            (0x2_0010, load("lw", "a0", "a1", 0), 5),
+            (0x2_0014, load("lw", "a0", "a1", 0), 5),
             (0x2_0008, store("sw", "zero", "a1", 0), 7),
             (0x0_0000, store("sw", "zero", "a1", 0), 7),
             (0x4_0000, store("sw", "zero", "a1", 0), 7),

@@ -3,7 +3,7 @@
 // ============================================================================
 
         .equ    GLB_ID_ADDR,       0x00020000
-        .equ    GLB_HOLE_ADDR,     0x00020010
+        .equ    GLB_HOLE_ADDR,     0x00020014
         .equ    MBX_H2C_MSG0_ADDR, 0x00028000
         .equ    LP0_START,         0x7C0
         .equ    LP0_END,           0x7C1

@@ -4,7 +4,7 @@
 
         .equ    GLB_ID_ADDR,       0x00020000
         .equ    GLB_CTRL_ADDR,     0x00020008
-        .equ    GLB_HOLE_ADDR,     0x00020010
+        .equ    GLB_HOLE_ADDR,     0x00020014
         .equ    XBAR_OWN_CMD_ADDR, 0x00022000
         .equ    PAGE_HOLE_ADDR,    0x00029000
         .equ    DTCM_HOLE_ADDR,    0x00012000

@@ -66,7 +66,7 @@ def host_entry(address, access, reset):
 
 # Offsets that name no register, and addresses outside the map
 SLVERR_ADDRESSES = [
-    PAGE["GLB"] + 0x010, PAGE["GLB"] + 0xFFC, PAGE["EVT"] + 0x028, PAGE["EVT"] + 0x200,
+    PAGE["GLB"] + 0x014, PAGE["GLB"] + 0xFFC, PAGE["EVT"] + 0x028, PAGE["EVT"] + 0x200,
     PAGE["XBAR"] + 0x008, PAGE["XBAR"] + 0x080, PAGE["DMA"] + 0x018, PAGE["MBX"] + 0x028,
 ]
 DFE_SLVERR_ADDRESSES = [PAGE["DFE"] + 0x024, PAGE["DFE"] + 0x0C0, PAGE["DFE"] + 0x200]

@@ -30,12 +30,13 @@ typedef struct packed {
 } reg_entry_t;
 
 // Gated registers answer SLVERR while the core is in reset
-localparam int unsigned REGISTER_COUNT = 311;
+localparam int unsigned REGISTER_COUNT = 312;
 localparam reg_entry_t REGISTERS[REGISTER_COUNT] = '{
     '{18'h20000, REG_RO, 32'h4D425001, 32'h00000000, 32'hFFFFFFFF, 1'b0, OPT_NONE},
     '{18'h20004, REG_BUILD, 32'h00000007, 32'h00000000, 32'hFFFFFFFF, 1'b0, OPT_NONE},
     '{18'h20008, REG_CTRL, 32'h00000001, 32'h00000000, 32'hFFFFFFFF, 1'b0, OPT_NONE},
     '{18'h2000C, REG_RO, 32'h00000001, 32'h00000000, 32'hFFFFFFFF, 1'b0, OPT_NONE},
+    '{18'h20010, REG_RO, 32'h00000100, 32'h00000000, 32'hFFFFFFFF, 1'b0, OPT_NONE},
     '{18'h21000, REG_W1C, 32'h00000000, 32'h00000000, 32'hFFFFFFFF, 1'b0, OPT_NONE},
     '{18'h21004, REG_RW, 32'h00000000, 32'h00000FFF, 32'hFFFFFFFF, 1'b0, OPT_NONE},
     '{18'h21008, REG_RW, 32'h00000000, 32'h00000FFF, 32'hFFFFFFFF, 1'b0, OPT_NONE},
@@ -495,7 +496,7 @@ task automatic check_commands_in_reset();
   host.read_check(REG_DTCM_WORD, 32'h0102_CC04);
 
   // Unmapped offsets and regions
-  check_error(18'h20010, RESP_SLVERR);
+  check_error(18'h20014, RESP_SLVERR);
   check_error(18'h20FFC, RESP_SLVERR);
   check_error(18'h21028, RESP_SLVERR);
   check_error(18'h21200, RESP_SLVERR);
