@@ -1,11 +1,15 @@
 # ============================================================================
-# ctl_random1.S  Random RV32IM program from seed 1
+# ctl_random1.S  Random RV32IM program from seed 1, made by gen_ctl_random.py
 # ============================================================================
 
         .text
         .globl  main
 main:
         mv      s2, ra
+        .option push
+        .option norelax
+        la      tp, _start
+        .option pop
         li      s0, 0x00010800
         li      x5, 0xfffffffe
         li      x6, 0x1027c4d1
@@ -121,6 +125,7 @@ main:
         ori     x16, x0, -941
         or      x20, x19, x29
         auipc   x31, 446626
+        sub     x31, x31, tp
         and     x15, x17, x14
         sh      x10, 68(s0)
         rem     x11, x17, x26
@@ -175,6 +180,7 @@ main:
         lw      x21, 204(s0)
         lh      x31, 96(s0)
         auipc   x31, 290706
+        sub     x31, x31, tp
         li      s1, 4
 .Lr4:
         rem     x13, x16, x14
@@ -194,6 +200,7 @@ main:
         bltu    x6, x10, .Lr6
         xor     x31, x13, x20
         auipc   x14, 367581
+        sub     x14, x14, tp
         slti    x24, x19, 1426
 .Lr6:
         jal     ra, random_leaf_1
@@ -212,6 +219,7 @@ main:
         lui     x17, 952405
         sh      x6, 40(s0)
         auipc   x30, 776228
+        sub     x30, x30, tp
         mulhu   x25, x5, x29
         lui     x21, 557274
         lb      x13, 40(s0)
@@ -240,6 +248,7 @@ main:
         lw      x25, 128(s0)
         mulh    x25, x27, x23
         auipc   x30, 211306
+        sub     x30, x30, tp
         and     x21, x15, x25
         lw      x15, 76(s0)
         slti    x13, x27, -564
@@ -288,6 +297,7 @@ main:
         and     x19, x15, x12
         remu    x15, x19, x26
         auipc   x14, 900133
+        sub     x14, x14, tp
         bne     x25, x30, .Lr15
         lui     x29, 288263
 .Lr15:
@@ -328,6 +338,7 @@ main:
 .Lr19:
         sltiu   x24, x15, 1688
         auipc   x14, 1024965
+        sub     x14, x14, tp
         add     x5, x7, x12
         lhu     x24, 146(s0)
         lw      x27, 92(s0)
@@ -490,6 +501,7 @@ main:
         div     x10, x16, x31
         andi    x7, x14, 1707
         auipc   x25, 616922
+        sub     x25, x25, tp
         lh      x5, 136(s0)
         li      s1, 4
 .Lr37:
@@ -514,6 +526,7 @@ main:
         lhu     x29, 54(s0)
         and     x24, x24, x21
         auipc   x20, 222836
+        sub     x20, x20, tp
         mulhu   x6, x22, x28
         divu    x29, x0, x24
         add     x30, x14, x20
@@ -522,6 +535,7 @@ main:
         sw      x26, 52(s0)
         add     x12, x27, x17
         auipc   x30, 321051
+        sub     x30, x30, tp
         lhu     x5, 20(s0)
         srai    x6, x14, 28
         xor     x20, x24, x22
@@ -541,6 +555,7 @@ main:
         srai    x19, x21, 27
         xor     x17, x20, x26
         auipc   x31, 1000886
+        sub     x31, x31, tp
         addi    s1, s1, -1
         bnez    s1, .Lr43
         jal     ra, random_leaf_2
@@ -557,6 +572,7 @@ main:
         bgeu    x29, x10, .Lr46
         and     x5, x0, x25
         auipc   x31, 861797
+        sub     x31, x31, tp
         lw      x26, 240(s0)
 .Lr46:
         li      s1, 5
@@ -564,6 +580,7 @@ main:
         lhu     x17, 210(s0)
         mulh    x25, x29, x28
         auipc   x20, 609578
+        sub     x20, x20, tp
         addi    s1, s1, -1
         bnez    s1, .Lr47
         sra     x10, x10, x11
@@ -629,6 +646,7 @@ main:
         xori    x10, x17, 1918
         bne     x0, x14, .Lr51
         auipc   x5, 310504
+        sub     x5, x5, tp
 .Lr51:
         srl     x7, x12, x13
         mulhu   x23, x7, x14
@@ -648,6 +666,7 @@ main:
         li      s1, 2
 .Lr52:
         auipc   x5, 374410
+        sub     x5, x5, tp
         xor     x25, x0, x11
         addi    s1, s1, -1
         bnez    s1, .Lr52
@@ -683,6 +702,7 @@ main:
         srl     x28, x26, x22
         rem     x24, x20, x26
         auipc   x21, 388206
+        sub     x21, x21, tp
         srl     x0, x30, x28
         sll     x14, x25, x28
         li      s1, 1
@@ -711,6 +731,7 @@ main:
         slti    x25, x31, 1945
         lb      x16, 183(s0)
         auipc   x6, 574290
+        sub     x6, x6, tp
 .Lr60:
         lb      x11, 18(s0)
         and     x12, x15, x0
@@ -726,9 +747,11 @@ main:
         rem     x31, x28, x29
         remu    x13, x15, x11
         auipc   x30, 1027028
+        sub     x30, x30, tp
         lw      x27, 32(s0)
         slti    x5, x29, 12
         auipc   x29, 332375
+        sub     x29, x29, tp
         mul     x17, x10, x29
         ori     x13, x29, -1854
         srli    x29, x11, 10
@@ -760,10 +783,12 @@ main:
         or      x26, x7, x0
         slli    x16, x31, 7
         auipc   x24, 898246
+        sub     x24, x24, tp
         bltu    x24, x24, .Lr65
 .Lr65:
         addi    x21, x15, 65
         auipc   x12, 640252
+        sub     x12, x12, tp
         add     x0, x31, x24
         addi    x21, x28, 102
         blt     x24, x0, .Lr66
@@ -793,6 +818,7 @@ main:
         lhu     x31, 166(s0)
         andi    x0, x31, 68
         auipc   x20, 302895
+        sub     x20, x20, tp
         addi    s1, s1, -1
         bnez    s1, .Lr70
         divu    x5, x22, x11
@@ -934,6 +960,7 @@ main:
         bne     x0, x16, .Lr82
         sltiu   x31, x14, 1598
         auipc   x24, 990901
+        sub     x24, x24, tp
         srli    x30, x0, 29
 .Lr82:
         li      s1, 4
@@ -997,10 +1024,12 @@ main:
         lui     x15, 147472
         mulhsu  x14, x10, x25
         auipc   x30, 945253
+        sub     x30, x30, tp
         srli    x23, x24, 24
         and     x7, x15, x25
         ori     x10, x20, 771
         auipc   x23, 839150
+        sub     x23, x23, tp
         rem     x0, x25, x23
         slli    x30, x20, 17
         srl     x11, x12, x24
@@ -1045,6 +1074,7 @@ main:
         ori     x19, x29, 1425
         mulh    x24, x27, x6
         auipc   x15, 749986
+        sub     x15, x15, tp
         addi    s1, s1, -1
         bnez    s1, .Lr92
         jal     ra, random_leaf_4
@@ -1094,6 +1124,7 @@ main:
         sw      x31, 140(s0)
         or      x6, x7, x10
         auipc   x0, 514125
+        sub     x0, x0, tp
         sh      x7, 134(s0)
         mulh    x27, x21, x24
         lbu     x11, 102(s0)
@@ -1130,12 +1161,14 @@ main:
         addi    x26, x30, 188
         srai    x0, x19, 10
         auipc   x19, 900295
+        sub     x19, x19, tp
         addi    s1, s1, -1
         bnez    s1, .Lr100
         sb      x14, 38(s0)
         lw      x19, 28(s0)
         srai    x21, x6, 17
         auipc   x7, 333145
+        sub     x7, x7, tp
         lhu     x0, 96(s0)
         sb      x27, 93(s0)
         sw      x22, 12(s0)
@@ -1152,6 +1185,7 @@ main:
         lb      x23, 156(s0)
         addi    x13, x13, 1144
         auipc   x20, 747668
+        sub     x20, x20, tp
         jal     ra, random_leaf_2
         slli    x19, x30, 5
         lui     x20, 384678
@@ -1204,6 +1238,7 @@ main:
         srli    x0, x21, 9
         lui     x19, 779063
         auipc   x11, 108711
+        sub     x11, x11, tp
         lhu     x0, 44(s0)
         jal     ra, random_leaf_1
         lui     x0, 374977
@@ -1353,6 +1388,7 @@ main:
         slti    x25, x7, 1531
         lui     x0, 669643
         auipc   x19, 594037
+        sub     x19, x19, tp
         div     x10, x5, x25
         li      s1, 3
 .Lr120:

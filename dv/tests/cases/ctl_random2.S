@@ -1,11 +1,15 @@
 # ============================================================================
-# ctl_random2.S  Random RV32IM program from seed 2
+# ctl_random2.S  Random RV32IM program from seed 2, made by gen_ctl_random.py
 # ============================================================================
 
         .text
         .globl  main
 main:
         mv      s2, ra
+        .option push
+        .option norelax
+        la      tp, _start
+        .option pop
         li      s0, 0x00010800
         li      x5, 0xf2a4d27b
         li      x6, 0x177219d3
@@ -109,6 +113,7 @@ main:
         lh      x0, 52(s0)
         sw      x17, 200(s0)
         auipc   x27, 294795
+        sub     x27, x27, tp
         add     x12, x28, x30
         addi    s1, s1, -1
         bnez    s1, .Lr1
@@ -125,13 +130,16 @@ main:
         slt     x0, x31, x23
         mulh    x11, x20, x15
         auipc   x5, 1044275
+        sub     x5, x5, tp
         auipc   x19, 878635
+        sub     x19, x19, tp
         sh      x23, 202(s0)
         mulh    x30, x26, x26
         add     x21, x7, x29
         sltu    x29, x17, x24
         mulhu   x15, x12, x30
         auipc   x26, 803736
+        sub     x26, x26, tp
         lw      x20, 24(s0)
         andi    x28, x25, -1382
         sb      x29, 96(s0)
@@ -141,6 +149,7 @@ main:
         mulh    x30, x7, x23
         lh      x24, 234(s0)
         auipc   x19, 282843
+        sub     x19, x19, tp
         mul     x5, x22, x19
         div     x29, x28, x30
         srai    x28, x16, 5
@@ -167,6 +176,7 @@ main:
         sub     x26, x29, x12
         mulhsu  x15, x19, x5
         auipc   x28, 292547
+        sub     x28, x28, tp
         or      x6, x0, x5
         mulh    x19, x11, x14
         andi    x28, x27, -713
@@ -177,6 +187,7 @@ main:
         lb      x27, 114(s0)
         andi    x11, x25, 1752
         auipc   x17, 141618
+        sub     x17, x17, tp
         slt     x10, x31, x5
         sll     x26, x13, x11
         lhu     x27, 176(s0)
@@ -252,6 +263,7 @@ main:
         xor     x14, x29, x10
         xor     x26, x15, x14
         auipc   x12, 972085
+        sub     x12, x12, tp
         xor     x0, x13, x20
         lh      x24, 130(s0)
         lw      x20, 212(s0)
@@ -275,6 +287,7 @@ main:
         lw      x0, 128(s0)
         div     x20, x23, x30
         auipc   x6, 320926
+        sub     x6, x6, tp
         divu    x28, x25, x29
         add     x31, x24, x0
         andi    x15, x29, -514
@@ -293,6 +306,7 @@ main:
         mul     x26, x24, x31
         lui     x14, 561673
         auipc   x27, 63915
+        sub     x27, x27, tp
         jal     ra, random_leaf_1
         jal     ra, random_leaf_4
         sw      x14, 168(s0)
@@ -389,6 +403,7 @@ main:
         sh      x11, 128(s0)
         xor     x20, x31, x24
         auipc   x23, 147518
+        sub     x23, x23, tp
         sw      x29, 244(s0)
         remu    x24, x20, x28
         lbu     x0, 102(s0)
@@ -400,6 +415,7 @@ main:
         li      s1, 1
 .Lr24:
         auipc   x5, 500117
+        sub     x5, x5, tp
         sltiu   x30, x22, 376
         sltiu   x30, x25, 554
         addi    s1, s1, -1
@@ -523,12 +539,14 @@ main:
         sh      x13, 196(s0)
         sltiu   x21, x5, -369
         auipc   x12, 743998
+        sub     x12, x12, tp
         divu    x0, x29, x19
         mul     x16, x14, x16
         slti    x19, x19, 865
         sll     x19, x6, x7
         slli    x28, x12, 0
         auipc   x16, 449667
+        sub     x16, x16, tp
         sra     x10, x0, x11
         lhu     x19, 52(s0)
         addi    x29, x5, -590
@@ -583,6 +601,7 @@ main:
         lbu     x14, 45(s0)
         slt     x15, x13, x11
         auipc   x24, 712361
+        sub     x24, x24, tp
         sb      x23, 158(s0)
         mul     x10, x21, x23
         add     x24, x6, x15
@@ -617,6 +636,7 @@ main:
         sub     x22, x25, x28
         ori     x14, x26, 899
         auipc   x22, 777026
+        sub     x22, x22, tp
         add     x25, x22, x19
         slti    x28, x23, 1383
         lh      x13, 140(s0)
@@ -635,6 +655,7 @@ main:
         li      s1, 5
 .Lr48:
         auipc   x31, 999911
+        sub     x31, x31, tp
         lh      x5, 24(s0)
         srai    x5, x22, 18
         addi    s1, s1, -1
@@ -713,6 +734,7 @@ main:
         addi    s1, s1, -1
         bnez    s1, .Lr56
         auipc   x15, 69409
+        sub     x15, x15, tp
         andi    x28, x14, -994
         lui     x30, 646496
         sll     x16, x15, x16
@@ -724,6 +746,7 @@ main:
         sltu    x10, x17, x12
         lhu     x28, 26(s0)
         auipc   x29, 844
+        sub     x29, x29, tp
         andi    x19, x16, -2047
         sltiu   x15, x19, 370
         addi    s1, s1, -1
@@ -734,7 +757,9 @@ main:
         add     x0, x13, x20
         sb      x5, 18(s0)
         auipc   x22, 405755
+        sub     x22, x22, tp
         auipc   x15, 362681
+        sub     x15, x15, tp
         sltu    x25, x10, x31
         and     x27, x27, x25
         sltiu   x30, x5, 600
@@ -797,6 +822,7 @@ main:
         lbu     x26, 139(s0)
         sra     x5, x6, x27
         auipc   x25, 522784
+        sub     x25, x25, tp
         andi    x28, x21, 39
         sh      x5, 56(s0)
         mul     x23, x17, x20
@@ -864,6 +890,7 @@ main:
         sb      x17, 179(s0)
         addi    x26, x15, 742
         auipc   x13, 301162
+        sub     x13, x13, tp
         xori    x13, x25, -200
         slli    x30, x5, 28
         addi    x27, x19, -2012
@@ -877,12 +904,14 @@ main:
         lw      x12, 200(s0)
         sw      x10, 252(s0)
         auipc   x0, 351648
+        sub     x0, x0, tp
         slti    x12, x0, 1639
         or      x6, x22, x29
         andi    x15, x7, 1498
         divu    x15, x31, x20
         lw      x19, 152(s0)
         auipc   x28, 519325
+        sub     x28, x28, tp
         lh      x16, 214(s0)
         andi    x16, x17, -441
         mul     x27, x29, x21
@@ -1025,6 +1054,7 @@ main:
         mulh    x14, x15, x0
         rem     x12, x14, x16
         auipc   x31, 637828
+        sub     x31, x31, tp
         sw      x17, 4(s0)
         lb      x5, 172(s0)
         lbu     x12, 111(s0)
@@ -1046,11 +1076,13 @@ main:
         slti    x25, x5, -1455
         sltu    x20, x12, x5
         auipc   x6, 518483
+        sub     x6, x6, tp
         addi    s1, s1, -1
         bnez    s1, .Lr86
         lh      x22, 28(s0)
         addi    x7, x30, 814
         auipc   x6, 54235
+        sub     x6, x6, tp
         sb      x17, 43(s0)
         lw      x26, 188(s0)
         divu    x7, x26, x11
@@ -1059,6 +1091,7 @@ main:
         lhu     x22, 100(s0)
         srl     x25, x11, x15
         auipc   x13, 887207
+        sub     x13, x13, tp
         remu    x17, x6, x27
         lbu     x10, 59(s0)
         lw      x23, 188(s0)
@@ -1085,10 +1118,13 @@ main:
         mulhu   x6, x25, x10
         xori    x14, x27, -1687
         auipc   x27, 49336
+        sub     x27, x27, tp
         auipc   x0, 731495
+        sub     x0, x0, tp
         srl     x25, x17, x25
         sll     x6, x10, x19
         auipc   x17, 501855
+        sub     x17, x17, tp
         lui     x26, 249321
         srl     x16, x14, x16
         sh      x20, 220(s0)
@@ -1104,6 +1140,7 @@ main:
         addi    s1, s1, -1
         bnez    s1, .Lr88
         auipc   x31, 400953
+        sub     x31, x31, tp
         sll     x10, x30, x29
         sub     x26, x13, x16
         blt     x0, x11, .Lr89
@@ -1153,6 +1190,7 @@ main:
         addi    x19, x15, 1639
         bgeu    x11, x29, .Lr95
         auipc   x11, 836641
+        sub     x11, x11, tp
 .Lr95:
         bgeu    x30, x25, .Lr96
         xori    x6, x16, 1519
@@ -1220,6 +1258,7 @@ main:
         sh      x11, 92(s0)
         ori     x17, x15, 1515
         auipc   x22, 207325
+        sub     x22, x22, tp
         sh      x10, 182(s0)
         sra     x21, x17, x23
         sltiu   x28, x5, 1260
@@ -1228,6 +1267,7 @@ main:
         add     x26, x10, x24
         sw      x21, 76(s0)
         auipc   x23, 828944
+        sub     x23, x23, tp
         slt     x12, x27, x6
         sb      x6, 72(s0)
         bgeu    x5, x28, .Lr102
@@ -1249,6 +1289,7 @@ main:
         slti    x17, x12, 1270
         lui     x14, 113268
         auipc   x7, 261944
+        sub     x7, x7, tp
         sw      x22, 136(s0)
         bne     x19, x16, .Lr104
 .Lr104:
@@ -1258,6 +1299,7 @@ main:
         sw      x23, 0(s0)
         div     x21, x13, x10
         auipc   x15, 983133
+        sub     x15, x15, tp
         lh      x12, 94(s0)
         lui     x12, 206426
         slli    x17, x7, 15
@@ -1270,6 +1312,7 @@ main:
         sltiu   x5, x15, -723
         sh      x7, 0(s0)
         auipc   x23, 920506
+        sub     x23, x23, tp
         ori     x23, x26, -595
         xori    x7, x17, 1077
         slli    x28, x7, 5
@@ -1322,6 +1365,7 @@ main:
         lb      x20, 218(s0)
         slt     x23, x19, x6
         auipc   x31, 768086
+        sub     x31, x31, tp
         sll     x13, x19, x21
         srl     x6, x27, x27
         lb      x0, 113(s0)
@@ -1358,8 +1402,10 @@ main:
         lh      x10, 186(s0)
         sll     x23, x0, x6
         auipc   x11, 436963
+        sub     x11, x11, tp
         addi    x26, x13, -1355
         auipc   x0, 91385
+        sub     x0, x0, tp
         andi    x10, x16, 398
         mulh    x7, x24, x10
         li      s1, 2
@@ -1409,6 +1455,7 @@ main:
         sb      x31, 84(s0)
         lhu     x28, 110(s0)
         auipc   x23, 144160
+        sub     x23, x23, tp
         sltu    x13, x27, x27
         slli    x13, x7, 9
         sra     x17, x31, x5
@@ -1449,6 +1496,7 @@ random_leaf_4:
         mulh    x15, x28, x21
         mulhu   x19, x28, x28
         auipc   x27, 72014
+        sub     x27, x27, tp
         or      x23, x5, x17
         addi    x0, x26, 660
         or      x16, x12, x29

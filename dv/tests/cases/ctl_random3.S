@@ -1,11 +1,15 @@
 # ============================================================================
-# ctl_random3.S  Random RV32IM program from seed 3
+# ctl_random3.S  Random RV32IM program from seed 3, made by gen_ctl_random.py
 # ============================================================================
 
         .text
         .globl  main
 main:
         mv      s2, ra
+        .option push
+        .option norelax
+        la      tp, _start
+        .option pop
         li      s0, 0x00010800
         li      x5, 0x80000000
         li      x6, 0x80000000
@@ -99,6 +103,7 @@ main:
 .Lr1:
         beq     x21, x15, .Lr2
         auipc   x19, 809905
+        sub     x19, x19, tp
 .Lr2:
         bltu    x10, x24, .Lr3
         sltiu   x16, x15, -1955
@@ -206,6 +211,7 @@ main:
         addi    x0, x31, -1458
         slti    x17, x10, -77
         auipc   x11, 437801
+        sub     x11, x11, tp
         slti    x27, x25, -1400
         srai    x15, x22, 6
         sltiu   x19, x29, 1586
@@ -236,6 +242,7 @@ main:
         sltiu   x27, x19, -550
         sltu    x10, x19, x15
         auipc   x17, 962432
+        sub     x17, x17, tp
         sb      x25, 162(s0)
         addi    s1, s1, -1
         bnez    s1, .Lr15
@@ -284,6 +291,7 @@ main:
         li      s1, 5
 .Lr20:
         auipc   x24, 278701
+        sub     x24, x24, tp
         mulhu   x17, x26, x31
         xori    x28, x13, -1068
         sb      x6, 161(s0)
@@ -500,9 +508,11 @@ main:
         srli    x26, x26, 12
         or      x24, x31, x20
         auipc   x30, 735304
+        sub     x30, x30, tp
         addi    s1, s1, -1
         bnez    s1, .Lr36
         auipc   x13, 779930
+        sub     x13, x13, tp
         sb      x10, 31(s0)
         andi    x26, x19, 1265
         lh      x27, 202(s0)
@@ -529,6 +539,7 @@ main:
         lh      x13, 250(s0)
         lbu     x24, 42(s0)
         auipc   x21, 376403
+        sub     x21, x21, tp
         sh      x16, 38(s0)
         lb      x31, 20(s0)
         sh      x27, 230(s0)
@@ -538,6 +549,7 @@ main:
         li      s1, 1
 .Lr38:
         auipc   x30, 512897
+        sub     x30, x30, tp
         slti    x22, x12, -479
         sll     x10, x24, x30
         addi    s1, s1, -1
@@ -567,6 +579,7 @@ main:
         sw      x12, 208(s0)
         ori     x16, x10, 723
         auipc   x31, 610229
+        sub     x31, x31, tp
         sh      x25, 132(s0)
         sltu    x25, x0, x30
         or      x29, x0, x23
@@ -589,7 +602,9 @@ main:
 .Lr41:
         beq     x14, x24, .Lr42
         auipc   x30, 244930
+        sub     x30, x30, tp
         auipc   x12, 217427
+        sub     x12, x12, tp
 .Lr42:
         bge     x30, x21, .Lr43
 .Lr43:
@@ -623,6 +638,7 @@ main:
         lhu     x7, 28(s0)
         lhu     x15, 76(s0)
         auipc   x0, 227019
+        sub     x0, x0, tp
         sltu    x29, x30, x13
         addi    s1, s1, -1
         bnez    s1, .Lr45
@@ -763,6 +779,7 @@ main:
         sltu    x6, x15, x27
         ori     x15, x0, 201
         auipc   x10, 1016990
+        sub     x10, x10, tp
         lb      x5, 117(s0)
         andi    x31, x24, 756
         lui     x16, 470164
@@ -839,6 +856,7 @@ main:
         mulhu   x12, x15, x19
         srli    x23, x16, 26
         auipc   x31, 685654
+        sub     x31, x31, tp
         lhu     x7, 12(s0)
         lhu     x6, 176(s0)
         lhu     x21, 122(s0)
@@ -851,6 +869,7 @@ main:
         li      s1, 2
 .Lr66:
         auipc   x25, 203152
+        sub     x25, x25, tp
         slt     x21, x16, x19
         addi    s1, s1, -1
         bnez    s1, .Lr66
@@ -865,6 +884,7 @@ main:
         addi    x25, x12, -277
         add     x19, x12, x15
         auipc   x24, 619783
+        sub     x24, x24, tp
         blt     x22, x20, .Lr68
         sll     x6, x12, x26
         sh      x6, 206(s0)
@@ -876,6 +896,7 @@ main:
 .Lr70:
         bge     x21, x16, .Lr71
         auipc   x28, 619396
+        sub     x28, x28, tp
         and     x0, x22, x0
         lb      x15, 137(s0)
 .Lr71:
@@ -906,6 +927,7 @@ main:
         div     x12, x25, x19
         sltu    x7, x23, x31
         auipc   x10, 330510
+        sub     x10, x10, tp
         srli    x30, x19, 29
         sltu    x30, x23, x23
         lw      x26, 212(s0)
@@ -924,6 +946,7 @@ main:
         mulh    x0, x27, x21
         lbu     x25, 98(s0)
         auipc   x11, 612184
+        sub     x11, x11, tp
         sh      x15, 152(s0)
         lui     x13, 74833
         li      s1, 1
@@ -935,6 +958,7 @@ main:
         lb      x12, 69(s0)
         slli    x28, x22, 20
         auipc   x20, 104084
+        sub     x20, x20, tp
         add     x6, x17, x6
         sb      x29, 171(s0)
         sub     x11, x6, x5
@@ -959,6 +983,7 @@ main:
         xor     x14, x7, x11
         lh      x24, 236(s0)
         auipc   x19, 16810
+        sub     x19, x19, tp
         slti    x28, x10, 1319
         slli    x22, x25, 23
         jal     ra, random_leaf_2
@@ -1012,6 +1037,7 @@ main:
         addi    x21, x20, 400
         lh      x0, 238(s0)
         auipc   x11, 47681
+        sub     x11, x11, tp
         slli    x0, x21, 24
         lbu     x21, 56(s0)
         addi    s1, s1, -1
@@ -1113,11 +1139,13 @@ main:
         remu    x10, x23, x16
         addi    x13, x24, -467
         auipc   x21, 980352
+        sub     x21, x21, tp
         mulh    x24, x14, x14
         div     x20, x23, x13
         slt     x0, x27, x26
         lb      x10, 242(s0)
         auipc   x28, 242457
+        sub     x28, x28, tp
         and     x20, x24, x6
         lui     x19, 339098
         li      s1, 2
@@ -1149,6 +1177,7 @@ main:
         mul     x17, x10, x26
         xori    x6, x6, -1058
         auipc   x14, 291088
+        sub     x14, x14, tp
 .Lr89:
         jal     ra, random_leaf_2
         srai    x28, x22, 2
@@ -1173,6 +1202,7 @@ main:
         lb      x23, 20(s0)
         addi    x11, x19, -702
         auipc   x10, 1035411
+        sub     x10, x10, tp
         mulhu   x15, x21, x10
         li      s1, 3
 .Lr91:
@@ -1270,6 +1300,7 @@ main:
         addi    s1, s1, -1
         bnez    s1, .Lr98
         auipc   x23, 860235
+        sub     x23, x23, tp
         andi    x31, x11, -1676
         sub     x22, x27, x13
         srli    x22, x30, 25
@@ -1302,6 +1333,7 @@ main:
         jal     ra, random_leaf_4
         sb      x20, 16(s0)
         auipc   x26, 317820
+        sub     x26, x26, tp
         rem     x10, x13, x5
         srl     x16, x25, x30
         add     x28, x13, x12
@@ -1321,6 +1353,7 @@ main:
         divu    x22, x21, x10
         sltiu   x23, x24, 845
         auipc   x21, 379630
+        sub     x21, x21, tp
         lui     x30, 70389
         srl     x5, x20, x15
         ori     x27, x22, -309
@@ -1336,15 +1369,18 @@ main:
         slti    x0, x23, 111
         srai    x20, x15, 9
         auipc   x31, 352212
+        sub     x31, x31, tp
         addi    x25, x17, 1043
         sw      x24, 44(s0)
         xori    x28, x25, 1035
         auipc   x24, 484527
+        sub     x24, x24, tp
         ori     x30, x22, -1335
         srai    x10, x23, 24
         mulh    x5, x0, x23
         slt     x30, x21, x23
         auipc   x17, 794178
+        sub     x17, x17, tp
         bne     x6, x5, .Lr102
         sh      x21, 236(s0)
         sub     x14, x17, x14
@@ -1365,7 +1401,9 @@ main:
         sltiu   x15, x19, -907
 .Lr103:
         auipc   x6, 705077
+        sub     x6, x6, tp
         auipc   x5, 368517
+        sub     x5, x5, tp
         sub     x0, x25, x20
         xor     x12, x28, x14
         bgeu    x12, x17, .Lr104

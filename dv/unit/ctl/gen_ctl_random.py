@@ -8,7 +8,8 @@ import os
 import random
 import sys
 
-# s0 holds the DTCM buffer, s1 loop counts and s2 the return address
+# s0 holds the DTCM buffer, s1 loop counts, s2 the return address and tp
+# the link base
 POOL = [5, 6, 7, 10, 11, 12, 13, 14, 15, 16, 17, 19, 20, 21, 22, 23, 24, 25, 26, 27, 28, 29, 30, 31]
 BUFFER = 0x0001_0800
 BUFFER_BYTES = 256
@@ -59,7 +60,10 @@ class Program:
         elif kind < 0.95:
             self.emit(f"lui     {rd}, {self.rng.randint(0, 0xFFFFF)}")
         else:
+            # Take the link base off at once, so the ISA reference can run
+            # the program at another link address with the same data.
             self.emit(f"auipc   {rd}, {self.rng.randint(0, 0xFFFFF)}")
+            self.emit(f"sub     {rd}, {rd}, tp")
 
     def memory(self):
         if self.rng.random() < 0.5:
@@ -114,7 +118,7 @@ def generate(name, seed, groups):
     program = Program(rng)
     out = [
         "# " + "=" * 76,
-        f"# {name}  Random RV32IM program from seed {seed}",
+        f"# {name}  Random RV32IM program from seed {seed}, made by gen_ctl_random.py",
         "# " + "=" * 76,
         "",
         "        .text",
@@ -122,6 +126,13 @@ def generate(name, seed, groups):
         "main:",
     ]
     program.emit("mv      s2, ra")
+
+    # Link base, kept whole because relaxation could shorten the pair in one link only
+    program.emit(".option push")
+    program.emit(".option norelax")
+    program.emit("la      tp, _start")
+    program.emit(".option pop")
+
     program.emit(f"li      s0, 0x{BUFFER:08x}")
     for number in POOL:
         value = rng.choice(SPECIAL) if rng.random() < 0.3 else rng.getrandbits(32)
