@@ -48,21 +48,17 @@ def read_pushes(path):
 # ============================================================================
 
 
-def check_iss(elf, trace, folder, user_mode):
+def check_iss(elf, trace, folder):
     if short_form(trace, folder / "commit.short") == 0:
         print(f"check_commits: {trace} holds no commit")
         return False
     iss_log = folder / "commit.iss"
-    compare = [sys.executable, ROOT / "scripts" / "compare_commits.py"]
-    if user_mode:
-        command = [sys.executable, ROOT / "scripts" / "iss_user_commits.py", elf, iss_log]
-    else:
-        reference = Path(elf).with_suffix(".ref.elf")
-        command = [sys.executable, ROOT / "scripts" / "iss_commits.py", reference, iss_log]
-        compare += ["--link-offset", hex(LINK_OFFSET)]
+    reference = Path(elf).with_suffix(".ref.elf")
+    command = [sys.executable, ROOT / "scripts" / "iss_commits.py", reference, iss_log]
     if run(command, folder / "iss.log") != 0:
         print(f"check_commits: the ISA simulator failed, see {folder / 'iss.log'}")
         return False
+    compare = [sys.executable, ROOT / "scripts" / "compare_commits.py", "--link-offset", hex(LINK_OFFSET)]
     log = folder / "compare_iss.log"
     code = run(compare + [iss_log, folder / "commit.short"], log)
     print(last_line(log))
@@ -100,8 +96,6 @@ def main():
     parser.add_argument("elf", help="linked program")
     parser.add_argument("trace", help="commit trace of the controller")
     parser.add_argument("--iss", action="store_true", help="compare with the ISA reference")
-    parser.add_argument("--iss-user", action="store_true",
-                        help="compare with the user-mode ISA simulator, for programs whose data depends on the PC")
     parser.add_argument("--model", action="store_true", help="compare every cycle with the model, run without a scenario")
     parser.add_argument("--model-trace", help="compare every cycle with this trace of the model")
     parser.add_argument("--model-pushes", help="vector queue pushes of the model")
@@ -110,7 +104,7 @@ def main():
 
     trace = Path(args.trace)
     folder = trace.parent
-    if not (args.iss or args.iss_user or args.model or args.model_trace):
+    if not (args.iss or args.model or args.model_trace):
         print("check_commits: nothing to compare")
         return 2
     if bool(args.model_pushes) != bool(args.pushes):
@@ -119,8 +113,8 @@ def main():
 
     try:
         passed = True
-        if args.iss or args.iss_user:
-            passed &= check_iss(args.elf, trace, folder, args.iss_user)
+        if args.iss:
+            passed &= check_iss(args.elf, trace, folder)
         if args.model or args.model_trace:
             passed &= check_model(args.elf, trace, folder, args.model_trace)
         if args.pushes:

@@ -123,8 +123,10 @@ the coverage gate on. The tools that run each step, and their versions,
 are listed in [tools/README.rst](tools/README.rst).
 
 Scalar programs are compared with Spike through a second link of each
-program at 0x8000_0000, and the random programs, whose data depends on the
-PC, with QEMU in user mode, for the reasons given in tools/README.rst.
+program at 0x8000_0000. The random programs take the link base off every
+AUIPC result, so their data is the same in both links. Programs that read
+the platform's own state are checked against the reference model alone,
+for the reasons given in tools/README.rst.
 
 ## Measured results
 
