@@ -167,5 +167,4 @@ TOOL_VERSIONS := \
     "sby --version" \
     "rumur --version" \
     "$(RISCV_PREFIX)gcc --version" \
-    "spike --help" \
-    "qemu-riscv32 --version"
+    "spike --help"
