@@ -25,7 +25,7 @@ found by a test, a probe or by reading the design, each with its reason.
    * - Gate-level run without delays or bound checks
      - ``make gls`` runs the synthesized netlist with zero delay and no timing checks. The commit and retire comparisons and the assertions bound into the units need RTL names, so on the netlist the tests rely on the programs' own checks, the memory comparison with the model, the port checkers and the known-output check. The job tests and ``top_hard_reset`` have not been run on the netlist. Synthesis turns register bits that never change into constants (1,068 in the run of the implementation chapter), so the start from unknown values cannot expose a missing reset on those
    * - ISA reference skips programs that read platform state
-     - Spike runs a second link of each program with the code moved to 0x8000_0000. It checks ``ctl_smoke``, ``ctl_alu``, ``ctl_priv``, ``ctl_random1`` to ``ctl_random3``, ``ctlt_branch`` and ``ctlt_muldiv``. The other 18 controller programs read counters, ``marchid``, the register region, the testbench page or the hardware loop CSRs, issue vector instructions or wait for interrupts and jobs that the testbench times. Spike models none of these as the block does, so those programs are checked against the reference model only (the list is in Tools of the Marbach-BBP flow, section 7). Where the controller's value or store data is below 0x1_0000, a Spike value larger by the link offset is accepted as a moved code address, so a fault that sets only bit 31 of a small result is caught by the model comparison alone
+     - Spike runs a second link of each program with the code moved to 0x8000_0000. It checks ``ctl_smoke``, ``ctl_alu``, ``ctl_priv``, ``ctl_random1`` to ``ctl_random3``, ``ctlt_branch`` and ``ctlt_muldiv``. The other 18 controller programs read counters, ``marchid``, the register region, the testbench page or the hardware loop CSRs, issue vector instructions or wait for interrupts and jobs that the testbench times. Spike models none of these as the block does, so those programs are checked against the reference model only (the list is in Tools of the Marbach-BBP flow, section 7). A Spike value larger by the link offset is accepted as a moved code address on a jump's link, on a CSR read and on any result, store or load whose operand or memory holds such an address, so a fault there that sets only bit 31 of a small result is caught by the model comparison alone
    * - Random start state checks only the named modules
      - Each test starts the registers and memories of its design unit random (``random_init=``) on one seed, and the testbench models keep their four-state start. No flop was exposed by the random starts. A deliberately unreset ``in_job_q`` of the controller failed the four-state seeds of ``ctl_irq`` and ``ctl_model_irq`` but passed their random seeds, so both starts are kept. No test reads the job state right after a reset
    * - Accumulators cleared through their clears

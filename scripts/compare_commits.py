@@ -7,7 +7,15 @@ import argparse
 import sys
 
 SELF_LOOP = 0x0000006F
+OPCODE_LOAD = 0x03
+OPCODE_OP_IMM = 0x13
 OPCODE_AUIPC = 0x17
+OPCODE_STORE = 0x23
+OPCODE_OP = 0x33
+OPCODE_JALR = 0x67
+OPCODE_JAL = 0x6F
+OPCODE_SYSTEM = 0x73
+LOAD_BYTES = {0: 1, 1: 2, 2: 4, 4: 1, 5: 2}
 MASK32 = 0xFFFFFFFF
 CONTEXT = 4
 FIELDS = ("pc", "insn", "rd", "value", "addr", "data")
@@ -35,20 +43,100 @@ def read_log(path):
     return commits
 
 
-def differs(left, right, offset=0, window=0):
+class Moved:
+    """Registers and bytes of memory whose reference value carries the link offset.
+
+    A value of the reference may hold a code address of the moved link only
+    where it comes from a link register, a CSR read, a load of moved data or
+    an operand that is moved itself. A small result that differs by the
+    offset anywhere else is a mismatch.
+    """
+
+    def __init__(self):
+        self.registers = set()
+        self.bytes = set()
+        self.values = {}
+
+    def may_move(self, insn, field):
+        opcode = insn & 0x7F
+        rs1, rs2 = (insn >> 15) & 0x1F, (insn >> 20) & 0x1F
+        if field == "data":
+            return rs2 in self.registers
+        if opcode in (OPCODE_JAL, OPCODE_JALR, OPCODE_SYSTEM):
+            return True
+        if opcode == OPCODE_OP_IMM:
+            return rs1 in self.registers
+        if opcode == OPCODE_OP:
+            return rs1 in self.registers or rs2 in self.registers
+        if opcode == OPCODE_LOAD:
+            size = LOAD_BYTES.get((insn >> 12) & 0x7, 4)
+            address = self.address(insn, insn >> 20)
+            if address is None or None in self.bytes:
+                return bool(self.bytes)
+            return any(address + k in self.bytes for k in range(size))
+        return False
+
+    def address(self, insn, offset):
+        base = self.values.get((insn >> 15) & 0x1F)
+        if base is None:
+            return None
+        offset &= 0xFFF
+        if offset & 0x800:
+            offset -= 0x1000
+        return (base + offset) & MASK32
+
+    def update(self, left, right):
+        """Follow one commit of both logs, once it has matched."""
+        insn, rd, value = right[1], right[2], right[3]
+
+        # Stores carry the offset when their data register does
+        if insn & 0x7F == OPCODE_STORE:
+            size = {0: 1, 1: 2}.get((insn >> 12) & 0x7, 4)
+            if len(left) == 6:
+                address = left[4]
+            else:
+                address = self.address(insn, ((insn >> 20) & 0xFE0) | ((insn >> 7) & 0x1F))
+            moved = (insn >> 20) & 0x1F in self.registers
+            if address is None:
+                # Unknown place, so any load may return a moved value
+                if moved:
+                    self.bytes.add(None)
+            else:
+                for k in range(size):
+                    if moved:
+                        self.bytes.add(address + k)
+                    else:
+                        self.bytes.discard(address + k)
+
+        if rd:
+            self.values[rd] = value
+            if left[3] != value:
+                self.registers.add(rd)
+            else:
+                self.registers.discard(rd)
+
+
+def differs(left, right, offset=0, window=0, moved=None):
     """Names of the fields that differ; store fields count only where both logs have them.
 
     With a link offset, a value or store data of the reference may be a code
-    address of the moved link, so it also matches the same address unmoved.
-    An AUIPC that reaches data from the moved code differs by the offset in
-    its upper immediate, and any other AUIPC by the offset in its result.
+    address of the moved link, so it also matches the same address unmoved
+    where moved allows it. An AUIPC that reaches data from the moved code
+    differs by the offset in its upper immediate, and any other AUIPC by the
+    offset in its result.
     """
     width = min(len(left), len(right))
     names = []
     for k in range(width):
         if left[k] == right[k]:
             continue
-        if offset and FIELDS[k] in ("value", "data") and right[k] < window and left[k] == right[k] + offset:
+        if (
+            offset
+            and FIELDS[k] in ("value", "data")
+            and right[k] < window
+            and left[k] == right[k] + offset
+            and (moved is None or moved.may_move(right[1], FIELDS[k]))
+        ):
             continue
         if offset and FIELDS[k] == "value" and right[1] & 0x7F == OPCODE_AUIPC and left[k] == (right[k] + offset) & MASK32:
             continue
@@ -94,13 +182,15 @@ def main():
             print(f"compare_commits: the {label} log holds no commit", file=sys.stderr)
             return 1
 
+    moved = Moved()
     for index, (left, right) in enumerate(zip(expected, actual)):
-        fields = differs(left[1], right[1], args.link_offset, args.link_window)
+        fields = differs(left[1], right[1], args.link_offset, args.link_window, moved)
         if fields:
             print(f"compare_commits: commit {index} differs in {', '.join(fields)}")
             show("expected", expected, index)
             show("actual  ", actual, index)
             return 1
+        moved.update(left[1], right[1])
 
     if len(expected) != len(actual):
         index = min(len(expected), len(actual))
