@@ -128,6 +128,12 @@ def differs(left, right, offset=0, window=0, moved=None):
     width = min(len(left), len(right))
     names = []
     for k in range(width):
+        if offset and FIELDS[k] == "value" and right[1] & 0x7F == OPCODE_AUIPC and right[2]:
+            # Equal results are right only where the reference's upper immediate was moved
+            moved_by = 0 if left[1] != right[1] else offset
+            if left[k] != (right[k] + moved_by) & MASK32:
+                names.append(FIELDS[k])
+            continue
         if left[k] == right[k]:
             continue
         if (
@@ -137,8 +143,6 @@ def differs(left, right, offset=0, window=0, moved=None):
             and left[k] == right[k] + offset
             and (moved is None or moved.may_move(right[1], FIELDS[k]))
         ):
-            continue
-        if offset and FIELDS[k] == "value" and right[1] & 0x7F == OPCODE_AUIPC and left[k] == (right[k] + offset) & MASK32:
             continue
         if offset and FIELDS[k] == "insn" and moved_auipc(left[k], right[k], offset):
             continue
