@@ -272,6 +272,8 @@ cycle p enters its bank in cycle p+1.
      - A step enters its bank only while FE is the owner in effect
    * - ``stored_on_entry``
      - A stored sample is reported to the trigger unit exactly in the cycle its step enters the bank
+   * - ``trigger_running``
+     - The channel reports itself as running to the trigger unit exactly in the cycles in which a step enters its bank, and in the cycles out of channel reset in which it is enabled or the model holds an input, an output in the filter or an output in the output FIFO
    * - ``watch_address``
      - The watched output of index n goes to offset base + (n mod len) of the first bank when floor(n / len) is even and of the second when it is odd
    * - ``watch_index_stored``

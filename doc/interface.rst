@@ -964,7 +964,9 @@ pending and is taken only after that WFI.
 
 The external interrupt is taken only while no job runs and while every
 armed trigger's index is more than ``EVT_GUARD`` samples ahead of its
-channel's next sample index. Otherwise it stays pending. A handler that
+channel's next sample index. Otherwise it stays pending. A trigger whose
+channel is not running (section `Channel control`_) does not hold the
+interrupt, because such a channel stores no further sample. A handler that
 returns to WFI within 6 x ``EVT_GUARD`` - 10 cycles of being taken keeps
 every job start on time at decimation 1.
 
@@ -2070,10 +2072,18 @@ decimation and buffer registers should be written while the channel is in
 reset. ``DFE_COUNT`` reads the index of the next output that the filter
 completes. A channel entering reset keeps that index, so the outputs that
 the reset drops keep theirs and the next run continues after them unless
-``DFE_COUNT`` is written. The trigger unit
-sees a channel as running while it is enabled and out of reset. While a
-channel is in reset, its next index for the trigger unit is ``DFE_COUNT``,
-including a value written during the reset.
+``DFE_COUNT`` is written. While a channel is in reset, its next index for
+the trigger unit is ``DFE_COUNT``, including a value written during the
+reset.
+
+The trigger unit sees a channel as running in a cycle in which it is out of
+reset and either enabled or holding a sample that is neither stored nor
+lost, and in a cycle in which one of its outputs enters its bank. A channel
+holds an input beat accepted in cycle t from t+1 to the cycle u in which the
+filter takes it, and the output that such an input completes from u+1 to
+the cycle in which that output enters its bank or is lost. A disabled
+channel therefore runs until its last sample is stored, and the output that
+enters its bank in the first cycle of a reset counts as well.
 
 Triggers
 ========
@@ -2126,11 +2136,14 @@ sample enters its bank and m the cycle of a register write.
   clears pending starts and ``EVT_JOB_LATE``.
 * The interrupt guard is registered. In cycle c it uses the trigger
   indices, channels, ``EVT_ARMED`` and ``EVT_GUARD`` of cycle c-2 and the
-  channels' next indices of cycle c-3. A trigger whose channel is not
-  running does not hold the interrupt. A trigger that has fired holds the
-  interrupt from its fire cycle until its start pulse, also seen in c-2, so
-  an interrupt released by the fire cannot take the controller just before
-  the start pulse and make the job late.
+  channels' next indices and running states of cycle c-3. A trigger whose
+  channel is not running does not hold the interrupt. A trigger that has
+  fired holds the interrupt from its fire cycle until its start pulse, also
+  seen in c-2, so an interrupt released by the fire cannot take the
+  controller just before the start pulse and make the job late. A channel
+  runs in the cycle S in which its sample is stored, so for a sample stored
+  in S the guard holds through S+3 and the fire from S+4, even when the
+  channel is disabled.
 * A source event in cycle m shows in ``EVT_IRQ_STATUS`` from m+1 and on
   ``irq_o`` from m+2. The controller's external interrupt follows the
   status and ``EVT_IRQ_EN_CTL`` without a register.

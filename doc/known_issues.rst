@@ -44,8 +44,6 @@ found by a test, a probe or by reading the design, each with its reason.
      - The bank-parallel figures are measured on 64 lags (256 and 32.9 reads per output), and the staggered-context program correlates each lag over N + 7 chips, so it serves only as a read-count reference. The search itself runs over 1,024 lags in broadcast mode
    * - The front-end proof covers one channel's store path
      - ``make formal`` proves for one channel that every output is stored once at its index and address or flagged as lost. The filter's result is left free, so sample values are not proved, and the register page (``DFE_STATUS``, ``DFE_LOST``, the overrun interrupt), the next index sent to the trigger unit, a hard reset in mid-run and two channels naming one bank are not part of the proof. The tests cover these
-   * - A disabled channel can still start a late job
-     - A channel that is disabled but out of reset finishes the samples it has taken, and these can fire triggers, as the specification states. The interrupt guard ignores channels that are not running, so an interrupt taken in that window can make such a job start late
    * - Two collision rows have no cover point
      - Controller and host ownership commands in one cycle, and a configuration write beside a running operation, have no cover point
    * - Some cover points are looser than their names

@@ -27,7 +27,9 @@ bind mbp_dfe_chan mbp_dfe_chk u_dfe_chk (
     .write        (port.write),
     .open         (port.open),
     .owner        (own.owner),
-    .fe_refused   (own.refused[OWNER_FE])
+    .fe_refused   (own.refused[OWNER_FE]),
+    .stored       (stored_o),
+    .running      (running_o)
 );
 
 bind mbp_dfe_chan mbp_dfe_cover u_dfe_cover (

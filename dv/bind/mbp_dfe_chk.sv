@@ -37,7 +37,11 @@ module mbp_dfe_chk
 
     // Ownership
     input owner_e [NUM_BANKS-1:0] owner,
-    input logic                   fe_refused
+    input logic                   fe_refused,
+
+    // Trigger unit reports
+    input logic stored,
+    input logic running
 );
 
   typedef logic [SAMPLE_INDEX_W-1:0] index_t;
@@ -98,6 +102,28 @@ module mbp_dfe_chk
   lost_output_reported :
   assert property (@(posedge clk_i) disable iff (!rst_ni || in_reset) lost |=> overrun)
   else mbp_tb_pkg::note_error($sformatf("%m: lost output without an overrun"));
+
+  // ==========================================================================
+  // Running report
+  // ==========================================================================
+
+  // A stopped channel must stay stopped until it is enabled, because the
+  // interrupt guard ignores it and a later store could start a late job
+  running_while_accepting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_push |-> running)
+  else mbp_tb_pkg::note_error($sformatf("%m: input accepted while not running"));
+
+  running_while_computing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || in_reset) arrive |-> running)
+  else mbp_tb_pkg::note_error($sformatf("%m: filter output while not running"));
+
+  running_while_storing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) present || stored |-> running)
+  else mbp_tb_pkg::note_error($sformatf("%m: sample stored while not running"));
+
+  running_starts_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !running ##1 running |-> enable && !in_reset)
+  else mbp_tb_pkg::note_error($sformatf("%m: running without an enable"));
 
   // ==========================================================================
   // Index continuity

@@ -23,6 +23,7 @@ bind mbp_dfe_chan mbp_dfe_formal_sva u_dfe_formal_sva (
     .count_step_i   (port.count),
     .stored_i       (stored_o),
     .stored_index_i (stored_index_o),
+    .running_i      (running_o),
     .overrun_i      (overrun_o),
     .lost_index_i   (lost_index_o)
 );

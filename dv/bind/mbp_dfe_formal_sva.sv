@@ -36,6 +36,7 @@ module mbp_dfe_formal_sva
     // Trigger report and overrun
     input logic   stored_i,
     input index_t stored_index_i,
+    input logic   running_i,
     input logic   overrun_i,
     input index_t lost_index_i
 );
@@ -45,6 +46,7 @@ module mbp_dfe_formal_sva
   // ==========================================================================
   logic   [NUM_BANKS-1:0] fe_next;
   logic                   running;
+  logic                   holding;
   logic                   in_lost;
   logic                   present;
   logic   [   BANK_W-1:0] present_bank;
@@ -77,6 +79,7 @@ module mbp_dfe_formal_sva
       .fe_next_i      (fe_next),
       .pick_i         (1'b1),
       .running_o      (running),
+      .holding_o      (holding),
       .in_lost_o      (in_lost),
       .present_o      (present),
       .present_bank_o (present_bank),
@@ -125,6 +128,15 @@ module mbp_dfe_formal_sva
   ready_while_running :
   assert property (@(posedge clk_i) tready_i == running)
   else $error("dfe: tready differs from enabled and out of reset");
+
+  logic req_q;
+
+  always_ff @(posedge clk_i) req_q <= rst_ni && req_i;
+
+  trigger_running :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      running_i == (req_q || (!cfg_i.reset && (cfg_i.enable || holding))))
+  else $error("dfe: running report differs from the held samples");
 
   no_step_in_reset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(req_i && cfg_i.reset))

@@ -36,6 +36,7 @@ module mbp_dfe_props
     // Trigger report and overrun
     input logic   stored_i,
     input index_t stored_index_i,
+    input logic   running_i,
     input logic   overrun_i,
     input index_t lost_index_i,
 
@@ -106,6 +107,7 @@ module mbp_dfe_props
   // ==========================================================================
   logic   [NUM_BANKS-1:0] fe_next;
   logic                   running;
+  logic                   holding;
   logic                   in_lost;
   logic                   present;
   logic   [   BANK_W-1:0] present_bank;
@@ -136,6 +138,7 @@ module mbp_dfe_props
       .fe_next_i      (fe_next),
       .pick_i         (pick_i),
       .running_o      (running),
+      .holding_o      (holding),
       .in_lost_o      (in_lost),
       .present_o      (present),
       .present_bank_o (present_bank),
@@ -168,6 +171,8 @@ module mbp_dfe_props
   always_comb begin
     ready_while_running : assert (tready_i == running);
     if (!init_q) begin
+      trigger_running :
+      assert (running_i == (req_q || (!cfg_i.reset && (cfg_i.enable || holding))));
       no_step_in_reset : assert (!(req_i && cfg_i.reset));
       count_reads_next : assert (count_i == count);
     end
@@ -244,7 +249,7 @@ module mbp_dfe_props
       lemma_slot :
       assert (slot_i == ((u_ref.busy_q == '0) ? SLOT_W'(0) : SLOT_W'(3'd6 - u_ref.busy_q)));
       lemma_a_last : assert (a_last_i == u_ref.pipe_q[5]);
-      lemma_a_active : assert (!a_last_i || a_active_i);
+      lemma_a_active : assert (a_active_i == (u_ref.pipe_q[5:0] != '0));
       lemma_b_last : assert (b_last_i == u_ref.pipe_q[6]);
       lemma_c_last : assert (c_last_i == u_ref.pipe_q[7]);
       lemma_d_last : assert (d_last_i == u_ref.pipe_q[8]);

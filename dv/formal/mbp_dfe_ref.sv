@@ -24,6 +24,7 @@ module mbp_dfe_ref
 
     // Expected channel behaviour
     output logic                running_o,
+    output logic                holding_o,
     output logic                in_lost_o,
     output logic                present_o,
     output logic   [BANK_W-1:0] present_bank_o,
@@ -135,6 +136,7 @@ module mbp_dfe_ref
   assign out_level_pop  = out_level_q - 4'(pop);
   assign out_odd_pop    = pop ? (out_odd_q >> 1) : out_odd_q;
   assign out_lost_o     = out_lost_q && !clear;
+  assign holding_o      = (in_level_q != '0) || (pipe_q != '0) || (out_level_q != '0);
   assign overrun_o      = out_lost_o || in_lost_o;
 
   // ==========================================================================

@@ -42,9 +42,8 @@ module mbp_dfe_chan
 
   logic clear;
 
-  assign clear     = cfg_i.reset;
-  assign running_o = cfg_i.enable && !cfg_i.reset;
-  assign tready_o  = rst_ni && running_o;
+  assign clear    = cfg_i.reset;
+  assign tready_o = rst_ni && cfg_i.enable && !clear;
 
   // ==========================================================================
   // Input FIFO
@@ -106,6 +105,7 @@ module mbp_dfe_chan
   // Filter
   // ==========================================================================
   logic                  fir_busy;
+  logic                  fir_pending;
   logic                  fir_start;
   logic                  fir_valid;
   logic   [SAMPLE_W-1:0] fir_result;
@@ -115,17 +115,18 @@ module mbp_dfe_chan
   assign fir_start = in_pop && in_head.completes;
 
   mbp_dfe_fir u_fir (
-      .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
-      .clear_i (clear),
-      .shift_i (in_pop),
-      .start_i (fir_start),
-      .sample_i(in_head.data),
-      .taps_i  (cfg_i.taps),
-      .coefs_i (coefs_i),
-      .busy_o  (fir_busy),
-      .valid_o (fir_valid),
-      .result_o(fir_result)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (clear),
+      .shift_i  (in_pop),
+      .start_i  (fir_start),
+      .sample_i (in_head.data),
+      .taps_i   (cfg_i.taps),
+      .coefs_i  (coefs_i),
+      .busy_o   (fir_busy),
+      .pending_o(fir_pending),
+      .valid_o  (fir_valid),
+      .result_o (fir_result)
   );
 
   // Sample counter, the index of the next output that the filter completes.
@@ -269,6 +270,14 @@ module mbp_dfe_chan
                         : clear ? count_q
                         : out_empty ? front_q
                         : out_head.index;
+
+  // A disabled channel still stores what it holds, and those stores can fire
+  // triggers, so it counts as running for the interrupt guard until its last
+  // store. The store in the first cycle of a reset counts as well.
+  logic holding;
+
+  assign holding   = !in_empty || fir_pending || !out_empty;
+  assign running_o = stored_q || (!clear && (cfg_i.enable || holding));
 
   // ==========================================================================
   // Overruns

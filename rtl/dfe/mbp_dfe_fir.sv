@@ -21,6 +21,7 @@ module mbp_dfe_fir
 
     // Result
     output logic                busy_o,
+    output logic                pending_o,
     output logic                valid_o,
     output logic [SAMPLE_W-1:0] result_o
 );
@@ -373,7 +374,9 @@ module mbp_dfe_fir
     return rounded[IQ_W-1:0];
   endfunction
 
-  assign valid_o  = e_valid_q;
-  assign result_o = {round_sat(sum_i_q), round_sat(sum_q_q)};
+  // An output in flight from the cycle after its start to its valid cycle
+  assign pending_o = a_active_q || b_last_q || c_last_q || d_last_q || e_valid_q;
+  assign valid_o   = e_valid_q;
+  assign result_o  = {round_sat(sum_i_q), round_sat(sum_q_q)};
 
 endmodule

@@ -230,7 +230,7 @@ class Channel:
         return bool(self.registers[DFE_CTRL] & CTRL_RESET)
 
     @property
-    def running(self):
+    def ready(self):
         return self.enabled and not self.in_reset
 
     @property
@@ -314,7 +314,7 @@ class Channel:
         # Input beat
         word = self.beats.get(cycle)
         if word is not None:
-            if not self.running:
+            if not self.ready:
                 self.refused.append((cycle, word))
             else:
                 if len(self.inputs) >= INPUT_DEPTH:
@@ -396,6 +396,7 @@ class FrontEnd(RegisterDevice):
         return self.next_history[channel].at(cycle)
 
     def running(self, channel, cycle):
+        """Running state seen by the trigger unit in cycle; the channel must have run through cycle."""
         return self.running_history[channel].at(cycle)
 
     def load_beats(self, channel, beats):
@@ -425,6 +426,7 @@ class FrontEnd(RegisterDevice):
             now = self.cycle
             for channel in self.channels:
                 channel.dropped_now = None
+                taken = bool(channel.inputs or channel.pipeline)
                 store = channel.step(now)
                 if store is not None:
                     _, index, bank, offset, output = store
@@ -440,6 +442,12 @@ class FrontEnd(RegisterDevice):
                     channel.settle(settled)
                 channel.close_cycle()
                 self.next_history[channel.number].set(now + 1, channel.next_index())
+
+                # A disabled channel runs until its last store, and the store
+                # in the first cycle of a reset counts too
+                holding = taken or bool(channel.waiting)
+                running = store is not None or (not channel.in_reset and (channel.enabled or holding))
+                self.running_history[channel.number].set(now, running)
 
     # ------------------------------------------------------------------------
     # Registers
@@ -503,10 +511,10 @@ class FrontEnd(RegisterDevice):
                 self.next_history[channel.number].set(cycle + 1, channel.next_index())
             return True
         old_reset = channel.in_reset
-        old_running = channel.running
+        old_ready = channel.ready
         channel.registers[local] = value & MASKS[local]
-        if local == DFE_CTRL and not old_reset and not channel.in_reset and old_running != channel.running:
-            self.enable_writes[channel.number].append((cycle, channel.running))
+        if local == DFE_CTRL and not old_reset and not channel.in_reset and old_ready != channel.ready:
+            self.enable_writes[channel.number].append((cycle, channel.ready))
         if local == DFE_CTRL:
             if channel.in_reset and not old_reset:
                 channel.count = (channel.start_count + channel.completed) & INDEX_MASK
@@ -528,7 +536,6 @@ class FrontEnd(RegisterDevice):
                     "outputs": [],
                 })
                 channel.reset_since = None
-            self.running_history[channel.number].set(cycle + 1, channel.running)
             self.disabled_history[channel.number].set(cycle + 1, not channel.enabled and not channel.in_reset)
             self.next_history[channel.number].set(cycle + 1, channel.next_index())
         return True

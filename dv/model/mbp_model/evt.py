@@ -40,7 +40,7 @@ FIRE_DELAY = 2
 START_DELAY = 6
 ARM_READ_DELAY = 3
 GUARD_DELAY = 2
-GUARD_INDEX_DELAY = 3
+GUARD_FRONT_DELAY = 3
 
 
 def before(first, second):
@@ -101,6 +101,7 @@ class Events(RegisterDevice):
         self.arms = []
         self.guard_blocks = set()
         self.guard_half = set()
+        self.guard_channels = {}
 
     # ------------------------------------------------------------------------
     # Interrupt status
@@ -220,11 +221,12 @@ class Events(RegisterDevice):
             if not trigger.read_arm.at(cycle - GUARD_DELAY):
                 continue
             channel = trigger.channel_history.at(cycle - GUARD_DELAY)
-            if self.front_end is None or not self.front_end.running(channel, cycle - GUARD_DELAY):
+            if self.front_end is None or not self.front_end.running(channel, cycle - GUARD_FRONT_DELAY):
                 continue
-            ahead = (trigger.index_history.at(cycle - GUARD_DELAY) - self.front_end.next_index(channel, cycle - GUARD_INDEX_DELAY)) & INDEX_MASK
+            ahead = (trigger.index_history.at(cycle - GUARD_DELAY) - self.front_end.next_index(channel, cycle - GUARD_FRONT_DELAY)) & INDEX_MASK
             if not guard < ahead < HALF_RANGE:
                 self.guard_blocks.add(cycle)
+                self.guard_channels[cycle] = channel
                 if ahead == HALF_RANGE:
                     self.guard_half.add(cycle)
                 return False
