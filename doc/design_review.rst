@@ -9,9 +9,10 @@ Findings
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan, and a second reading of the plan added the cases
-R2-1 to R2-5. Each row below gives the failing case, its severity, the fix
-that the design carries and the test or run that covers it. A test that is
-not yet written is marked as such. Every named test runs in ``make test``.
+R2-1 to R2-5. Rows D-1 and later were found in the design after that
+review. Each row below gives the failing case, its severity, the fix that
+the design carries and the test or run that covers it. A test that is not
+yet written is marked as such. Every named test runs in ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -117,3 +118,8 @@ not yet written is marked as such. Every named test runs in ``make test``.
      - High
      - The element rate counts the S stream's own rate and may drop to 1/2, 1/4, 1/8 or 1/16 elements per cycle.
      - top_alu_stride (512 elements, 8 codes, P = 4, S stride 4, all 1,024 results stored), alu_cluster
+   * - D-1
+     - A channel that is disabled but out of reset still stores the samples it holds, and these fire triggers. The interrupt guard ignored the channel once it was disabled, so an interrupt taken just before such a store made the job start late.
+     - High
+     - The channel counts as running for the guard while it holds an input or output that is neither stored nor lost, and in the cycle in which an output enters its bank.
+     - top_trig_guard_disable (trigger on the last output waiting behind a held bank, TRIG_STALE pending while it is stored, job 9 cycles after the sample), and the running assertions of the channel checker in every front-end test

@@ -778,6 +778,11 @@ def check_expectations(model, expectations, limits=()):
                     counts[name] = counts.get(name, 0) + 1
     held = sorted(cycle for cycle in model.events.guard_blocks if model.events.pending_level(cycle))
     counts["guard_held"] = sum(1 for number, cycle in enumerate(held) if number == 0 or held[number - 1] != cycle - 1)
+    disabled = model.front_end.disabled_history
+    held_disabled = [cycle for cycle in held
+                     if disabled[model.events.guard_channels[cycle]].at(cycle - evt.GUARD_FRONT_DELAY)]
+    counts["guard_held_disabled"] = sum(1 for number, cycle in enumerate(held_disabled)
+                                        if number == 0 or held_disabled[number - 1] != cycle - 1)
     half = sorted(cycle for cycle in model.events.guard_half if model.events.pending_level(cycle))
     counts["guard_half"] = sum(1 for number, cycle in enumerate(half) if number == 0 or half[number - 1] != cycle - 1)
     counts["start_at_decision"] = 0
