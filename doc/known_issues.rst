@@ -43,7 +43,9 @@ found by a test, a probe or by reading the design, each with its reason.
    * - Use-case 3 reference programs
      - The bank-parallel figures are measured on 64 lags (256 and 32.9 reads per output), and the staggered-context program correlates each lag over N + 7 chips, so it serves only as a read-count reference. The search itself runs over 1,024 lags in broadcast mode
    * - The front-end proof covers one channel's store path
-     - ``make formal`` proves for one channel that every output is stored once at its index and address or flagged as lost. The filter's result is left free, so sample values are not proved, and the register page (``DFE_STATUS``, ``DFE_LOST``, the overrun interrupt), the next index sent to the trigger unit, a hard reset in mid-run and two channels naming one bank are not part of the proof. The tests cover these
+     - ``make formal`` proves for one channel that every output is stored once at its index and address or flagged as lost, and the running state that the channel reports to the trigger unit. The filter's result is left free, so sample values are not proved, and the register page (``DFE_STATUS``, ``DFE_LOST``, the overrun interrupt), the next index sent to the trigger unit, a hard reset in mid-run and two channels naming one bank are not part of the proof. The tests cover these
+   * - A stopped channel that is enabled does not hold the interrupt at once
+     - A channel that is disabled or in reset and holds no sample is not running, so its triggers do not hold the interrupt. The guard sees an enable or a release from reset 3 cycles after it takes effect, and the first output can be stored 13 cycles after the enable write. An interrupt taken in those 3 cycles, or taken just before the host enables the channel, can therefore make a job late when a trigger is armed on one of the first outputs. This was found by reading the design and has no test
    * - Two collision rows have no cover point
      - Controller and host ownership commands in one cycle, and a configuration write beside a running operation, have no cover point
    * - Some cover points are looser than their names
