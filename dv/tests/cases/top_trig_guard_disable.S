@@ -12,9 +12,9 @@
 # Register use: s3 interrupts taken, s4 where the handler resumes, s5 and s6
 # the stale arm. Channel 0 is disabled while its outputs wait for bank 0,
 # which the ALU cluster holds, and trigger 1 is armed on the newest of them.
-# The bank is handed back and TRIG_STALE raised in the next store, so the
-# interrupt is pending while the waiting outputs are stored. The guard must
-# hold it until the job has ended, and the job must start on time.
+# The bank is handed back and TRIG_STALE raised by the next instruction, so
+# the interrupt is pending while the waiting outputs are stored. The guard
+# must hold it until the job has ended, and the job must start on time.
 
         .text
         .globl  main
