@@ -15,7 +15,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 from mbp_model import dfe, evt, iss, xbar  # noqa: E402
 from mbp_model.cgen import CgenRegisters, CodeGenerator, ModelOrderError  # noqa: E402
 from mbp_model.ctl_timing import Commit, Controller, ModelError  # noqa: E402
-from mbp_model.dma import Dma, DmaModelError, SystemMemory, read_rows, ROW_BYTES  # noqa: E402
+from mbp_model.dma import AxiLog, Dma, DmaModelError, SystemMemory, read_rows, ROW_BYTES  # noqa: E402
 from mbp_model.glb import Global  # noqa: E402
 from mbp_model.mbx import Mailbox  # noqa: E402
 from mbp_model.scenario import Scenario, number  # noqa: E402
@@ -23,6 +23,7 @@ from mbp_model.vmac import MacCluster, VmacRegisters  # noqa: E402
 from mbp_model.vseq import AluCluster, UnsupportedError, VseqRegisters  # noqa: E402
 
 MASK128 = (1 << 128) - 1
+ABORT_DELAYS = (-2, -1, 0, 1, 2)
 FINAL = 1 << 62
 
 # ============================================================================
@@ -51,6 +52,9 @@ def sample_words(spec, test_seed=None):
             words.append(number(spec["value"]) & 0xFFFF_FFFF)
         elif kind == "ramp":
             words.append(((index & 0xFFFF) << 16) | ((-index) & 0xFFFF))
+        elif kind == "row_address":
+            row = number(spec["address"]) + ROW_BYTES * (index // 4)
+            words.append([row, ~row, row ^ 0x5A5A_0002, row ^ 0xA5A5_0003][index % 4] & 0xFFFF_FFFF)
         elif kind == "gauss":
             rms = float(spec["rms"])
             parts = [max(-32768, min(32767, round(generator.gauss(0.0, rms)))) for _ in range(2)]
@@ -370,6 +374,7 @@ def main():
     parser.add_argument("--sample-seed", type=int, help="test seed mixed into the seed of every generated sample block")
     parser.add_argument("--sysmem-in", help="write the system memory image the testbench loads")
     parser.add_argument("--sysmem-expect", help="write the expected final system memory image")
+    parser.add_argument("--images-only", action="store_true", help="write the input images and stop before the run")
     parser.add_argument("--measured-commits", help="RTL commit log; only its DMA register loads while busy are used")
     parser.add_argument("--out", help="predicted commit trace")
     parser.add_argument("--retire-alu", help="predicted ALU retire lines (CYCLE PC)")
@@ -381,6 +386,10 @@ def main():
     parser.add_argument("--compare-retire-mac", help="RTL MAC retire log to compare with --retire-mac")
     parser.add_argument("--antennas", help="folder for the antenna beat schedules and channel reset windows")
     parser.add_argument("--write-responses", help="testbench log of AXI write response cycles, for DMA_DONE")
+    parser.add_argument("--axi-log", help="testbench log of AXI handshakes and idle cycles, for the rows an abort lets through")
+    parser.add_argument("--abort-delay", type=int, choices=ABORT_DELAYS,
+                        help="cycles from an ABORT write to the first read beat it keeps out; without it every one is tried")
+    parser.add_argument("--compare-sysmem", help="final system memory image of the testbench to compare")
     parser.add_argument("--compare-antennas", help="testbench log of accepted antenna beats to compare")
     parser.add_argument("--jobs", action="store_true", help="compare every job start and end with the RTL commit log")
     parser.add_argument("--filter-check", action="store_true", help="compare the filter outputs with a floating-point filter")
@@ -390,6 +399,8 @@ def main():
     parser.add_argument("--expect", action="append", default=[], help="NAME=COUNT: a case the run must contain")
     parser.add_argument("--limit", action="append", default=[], help="NAME=COUNT: a case the run may contain at most")
     args = parser.parse_args()
+    if args.axi_log and args.abort_delay is None:
+        return try_abort_delays(sys.argv[1:])
     if (
         args.compare_commits
         and not args.out
@@ -410,12 +421,15 @@ def main():
         measured = MeasuredCommits(args.measured_commits) if args.measured_commits else None
         max_cycles = number(setup.get("max_cycles", 2_000_000))
         write_responses = read_cycles(args.write_responses) if args.write_responses else None
+        axi_log = AxiLog(args.axi_log) if args.axi_log else None
     except (OSError, ValueError, KeyError) as error:
         print(f"run_top: {error}", file=sys.stderr)
         return 2
 
     if args.sysmem_in:
         memory.write_image(args.sysmem_in)
+    if args.images_only:
+        return 0
 
     build = iss.BuildOptions(**{key: bool(value) for key, value in setup.get("build", {}).items()})
     try:
@@ -425,6 +439,8 @@ def main():
         return 2
     if args.antennas:
         write_antennas(model, args.antennas)
+    model.dma.axi_log = axi_log
+    model.dma.abort_delay = args.abort_delay or 0
     status = 0
     try:
         model.run()
@@ -445,6 +461,11 @@ def main():
         write_banks(model.banks, args.banks)
     if args.sysmem_expect:
         memory.write_image(args.sysmem_expect)
+    if args.compare_sysmem:
+        status = max(status, compare_sysmem(memory, args.compare_sysmem))
+    for line in model.dma.mismatches:
+        print(f"dma mismatch: {line}")
+        status = max(status, 1)
     if args.events:
         with open(args.events, "w", encoding="ascii") as events:
             for event in controller.events:
@@ -502,6 +523,48 @@ def main():
             if result.returncode != 0:
                 status = max(status, 1)
     return status
+
+
+# ============================================================================
+# DMA abort
+# ============================================================================
+
+
+def try_abort_delays(arguments):
+    """Run the comparison once for each abort delay the specification allows, and pass on the first that matches."""
+    for delay in ABORT_DELAYS:
+        print(f"run_top: abort delay {delay}")
+        result = subprocess.run([sys.executable, os.path.abspath(__file__)] + arguments + ["--abort-delay", str(delay)], check=False)
+        if result.returncode == 0:
+            print(f"run_top: the run matches with abort delay {delay}")
+            return 0
+        if result.returncode == 2:
+            return 2
+    print(f"run_top: no abort delay of {', '.join(map(str, ABORT_DELAYS))} matches the run")
+    return 1
+
+
+def compare_sysmem(memory, path):
+    """Final system memory of the model against the testbench's image, row by row."""
+    try:
+        got = read_rows(path)
+    except (OSError, ValueError) as error:
+        print(f"sysmem: cannot read {path}: {error}")
+        return 2
+    if not got:
+        print(f"sysmem: {path} holds no rows")
+        return 2
+    bad = 0
+    for index in sorted(set(got) | set(memory.rows)):
+        expected, seen = memory.rows.get(index), got.get(index)
+        if expected != seen:
+            bad += 1
+            if bad <= 20:
+                left = "no row" if expected is None else f"{expected:032x}"
+                right = "no row" if seen is None else f"{seen:032x}"
+                print(f"sysmem: row at {index * ROW_BYTES:#010x} expected {left}, got {right}")
+    print(f"sysmem: {len(memory.rows)} rows expected, {len(got)} in the image, {bad} differ")
+    return 1 if bad else 0
 
 
 # ============================================================================

@@ -88,6 +88,51 @@ def read_rows(path):
 
 
 # ============================================================================
+# AXI event log
+# ============================================================================
+
+
+class AxiLog:
+    """Port handshakes and idle cycles that the testbench logs, in controller cycles.
+
+    Lines are ``ar CYCLE ADDRESS LEN``, ``r CYCLE RESP LAST``, ``aw CYCLE
+    ADDRESS LEN``, ``w CYCLE STROBES LAST``, ``b CYCLE RESP`` and ``idle
+    CYCLE``, addresses and strobes in hex.
+    """
+
+    FIELDS = {"ar": 3, "r": 3, "aw": 3, "w": 3, "b": 2, "idle": 1}
+
+    def __init__(self, path):
+        self.events = []
+        with open(path, encoding="ascii") as log:
+            for line_number, line in enumerate(log, start=1):
+                fields = line.split()
+                if not fields:
+                    continue
+                kind = fields[0]
+                if self.FIELDS.get(kind) != len(fields) - 1:
+                    raise ValueError(f"{path}:{line_number}: cannot read {line.strip()!r}")
+                cycle = int(fields[1])
+                if kind in ("ar", "aw"):
+                    values = (int(fields[2], 16), int(fields[3]))
+                elif kind == "w":
+                    values = (int(fields[2], 16), int(fields[3]))
+                else:
+                    values = tuple(int(field) for field in fields[2:])
+                self.events.append((cycle, kind) + values)
+
+    def idle_after(self, cycle):
+        """First idle cycle after cycle, or None."""
+        for event in self.events:
+            if event[1] == "idle" and event[0] > cycle:
+                return event[0]
+        return None
+
+    def between(self, first, last):
+        return [event for event in self.events if first < event[0] <= last]
+
+
+# ============================================================================
 # Descriptor
 # ============================================================================
 
@@ -143,6 +188,10 @@ class Dma(RegisterDevice):
         self.idle_values = {}
         self.write_responses = None
         self.responses_used = 0
+        self.axi_log = None
+        self.abort_delay = 0
+        self.undo = []
+        self.mismatches = []
         ownership.on_take = self.bank_taken
 
     def offset(self, address):
@@ -165,6 +214,7 @@ class Dma(RegisterDevice):
 
         previous_cur_desc, previous_err_desc = self.cur_desc, self.err_desc
         self.walk = []
+        self.undo = []
         issued = None
         while True:
             if address in visited:
@@ -217,6 +267,11 @@ class Dma(RegisterDevice):
         self.nominal_end = cycle + NOMINAL_START + NOMINAL_PER_DESCRIPTOR * (completed + 1) + NOMINAL_PER_ROW * rows_moved
         if done is not None and cause == CAUSE_NONE:
             self.nominal_end = done + 2
+
+        if self.axi_log is not None:
+            self.end_cycle = self.axi_log.idle_after(cycle)
+            if self.end_cycle is None:
+                raise DmaModelError(f"no idle cycle logged after the START in cycle {cycle}")
 
         followers = self.followers(last_address) if data_error else []
         self.idle_values = {DMA_CUR_DESC: [self.cur_desc] + followers} if followers else {}
@@ -278,6 +333,9 @@ class Dma(RegisterDevice):
         return cycle < self.start_cycle + self.walk[0].rows
 
     def stop_early(self, cycle, cause, what):
+        if self.axi_log is not None and cause == CAUSE_ABORT:
+            self.replay_abort(cycle)
+            return
         if not self.certainly_incomplete(cycle):
             raise DmaModelError(f"{what} in cycle {cycle}: the list at {self.head:#010x} may have completed")
         if any(item.direction == SAVE or item.interrupt for item in self.walk):
@@ -302,6 +360,143 @@ class Dma(RegisterDevice):
         }
         self.lists[-1].update({"cause": cause, "descriptors": 0})
 
+    # ------------------------------------------------------------------------
+    # Abort against the AXI event log
+    # ------------------------------------------------------------------------
+
+    def replay_abort(self, cycle):
+        """Apply an abort written in cycle from the logged handshakes of the list.
+
+        Read beats taken before cycle + abort_delay reach their bank and W
+        beats sent before it carry data. A LOAD descriptor has completed when
+        its last beat came 2 cycles before that, and a SAVE descriptor when
+        its last B response came before it.
+        """
+        cutoff = cycle + self.abort_delay
+        events = self.axi_log.between(self.start_cycle, self.end_cycle)
+        addresses = {item.address for item in self.walk}
+        reads, writes = [], []
+        beats = {id(item): {} for item in self.walk}
+        responses = {id(item): [] for item in self.walk}
+        first_burst = {}
+
+        def owner(address, direction):
+            for item in self.walk:
+                if item.direction == direction and item.system <= address < item.system + ROW_BYTES * item.rows:
+                    return item
+            raise DmaModelError(f"burst at {address:#010x} in cycle {event[0]} belongs to no descriptor of the list")
+
+        for event in events:
+            kind, when = event[1], event[0]
+            if kind == "ar":
+                address, length = event[2], event[3]
+                if address in addresses and length == 0:
+                    reads.append([None, 0, 1])
+                    continue
+                item = owner(address, LOAD)
+                first_burst.setdefault(id(item), (when, item))
+                reads.append([item, (address - item.system) // ROW_BYTES, length + 1])
+            elif kind == "aw":
+                address, length = event[2], event[3]
+                item = owner(address, SAVE)
+                first_burst.setdefault(id(item), (when, item))
+                writes.append([item, (address - item.system) // ROW_BYTES, length + 1, []])
+            elif kind == "r":
+                if not reads:
+                    raise DmaModelError(f"read beat in cycle {when} without a burst")
+                burst = reads[0]
+                if event[2] != RESP_OKAY and when < cutoff:
+                    raise DmaModelError(f"read error in cycle {when}, before the abort of cycle {cycle} took effect")
+                if burst[0] is not None:
+                    beats[id(burst[0])][burst[1]] = (when, event[2])
+                burst[1] += 1
+                burst[2] -= 1
+                if burst[2] == 0:
+                    reads.pop(0)
+            elif kind == "w":
+                burst = next((burst for burst in writes if burst[2] > 0), None)
+                if burst is None:
+                    raise DmaModelError(f"W beat in cycle {when} without a burst")
+                row = burst[1] + len(burst[3])
+                burst[3].append(row)
+                burst[2] -= 1
+                beats[id(burst[0])][row] = (when, event[2])
+                if when >= cutoff and event[2]:
+                    self.mismatches.append(f"W beat of row {row} of descriptor {burst[0].address:#010x} in cycle {when} "
+                                           f"has strobes {event[2]:04x} after the abort of cycle {cycle}")
+                if when < cutoff and event[2] != 0xFFFF:
+                    self.mismatches.append(f"W beat of row {row} of descriptor {burst[0].address:#010x} in cycle {when} "
+                                           f"has strobes {event[2]:04x} before the abort took effect")
+            elif kind == "b":
+                if not writes:
+                    raise DmaModelError(f"write response in cycle {when} without a burst")
+                burst = writes.pop(0)
+                if event[2] != RESP_OKAY and when < cutoff:
+                    raise DmaModelError(f"write error in cycle {when}, before the abort of cycle {cycle} took effect")
+                responses[id(burst[0])].append((when, event[2], burst[3]))
+
+        # Rows that reached their bank or system memory
+        landed = {}
+        for item in self.walk:
+            if item.direction == LOAD:
+                landed[id(item)] = {row for row, (when, resp) in beats[id(item)].items() if when < cutoff and resp == RESP_OKAY}
+            else:
+                rows = set()
+                for _, resp, burst_rows in responses[id(item)]:
+                    if resp == RESP_OKAY:
+                        rows.update(row for row in burst_rows if beats[id(item)][row][0] < cutoff)
+                landed[id(item)] = rows
+
+        done = 0
+        for item in self.walk:
+            if len(landed[id(item)]) != item.rows:
+                break
+            if item.direction == LOAD:
+                last = max(when for when, _ in beats[id(item)].values())
+                if last >= cutoff - 2:
+                    break
+            else:
+                if max(when for when, _, _ in responses[id(item)]) >= cutoff:
+                    break
+            done += 1
+        if done == len(self.walk):
+            raise DmaModelError(f"ABORT in cycle {cycle} after every descriptor of the list completed")
+
+        # Undo the rows that did not land
+        for item, undo in self.undo:
+            for row, old in undo:
+                if row in landed[id(item)]:
+                    continue
+                if item.direction == LOAD:
+                    for sample, word in enumerate(old):
+                        self.banks.words[item.bank][item.offset + SAMPLES_PER_ROW * row + sample] = word
+                elif old is None:
+                    self.memory.rows.pop(item.system // ROW_BYTES + row, None)
+                else:
+                    self.memory.rows[item.system // ROW_BYTES + row] = old
+
+        previous_cur_desc = self.busy_values[DMA_CUR_DESC][0]
+        previous_err_desc = self.busy_values[DMA_ERR_DESC][0]
+        if first_burst:
+            self.cur_desc = max(first_burst.values(), key=lambda entry: entry[0])[1].address
+        else:
+            self.cur_desc = previous_cur_desc
+        if self.status & STATUS_DONE:
+            self.raise_event(IRQ_DMA_ERROR, cycle)
+        self.stopping = True
+        self.status = STATUS_ERROR | (CAUSE_ABORT << 4)
+        self.err_desc = self.walk[done].address
+        self.done_count = done
+        self.idle_values = {}
+        self.busy_values = {
+            DMA_STATUS: [STATUS_BUSY, STATUS_BUSY | (CAUSE_ABORT << 4)],
+            DMA_CUR_DESC: [previous_cur_desc] + [item.address for item in self.walk],
+            DMA_ERR_DESC: [previous_err_desc, self.err_desc],
+            DMA_DONE_COUNT: list(range(done + 1)),
+        }
+        self.lists[-1].update({"cause": CAUSE_ABORT, "descriptors": done, "abort": cycle,
+                               "landed": sum(len(rows) for rows in landed.values())})
+
     def bank_taken(self, bank, effective):
         if self.start_cycle is None or effective <= self.start_cycle or self.end_cycle is not None:
             return
@@ -312,6 +507,8 @@ class Dma(RegisterDevice):
         bank = descriptor.bank
         if self.ownership.owner(bank, cycle + 1) != xbar.DMA:
             return CAUSE_BANK
+        undo = []
+        self.undo.append((descriptor, undo))
         for taken_bank, when in self.ownership.taken_from:
             if taken_bank == bank and when > cycle:
                 raise DmaModelError(f"bank {bank} is taken from the DMA at cycle {when} while a list may run")
@@ -323,6 +520,7 @@ class Dma(RegisterDevice):
                 if response != RESP_OKAY:
                     return CAUSE_SLVERR if response == RESP_SLVERR else CAUSE_DECERR
                 value = self.memory.row(system)
+                undo.append((row, [self.banks.words[bank][offset + sample] for sample in range(SAMPLES_PER_ROW)]))
                 for sample in range(SAMPLES_PER_ROW):
                     self.banks.write(bank, offset + sample, (value >> (32 * sample)) & MASK32)
                     self.banks.generators[bank] = None
@@ -336,6 +534,7 @@ class Dma(RegisterDevice):
                         raise DmaModelError(f"SAVE of bank {bank} offset {offset + sample}, never written")
                     value |= self.banks.read(bank, offset + sample) << (32 * sample)
                     self.banks.generators[bank] = None
+                undo.append((row, self.memory.rows.get(system // ROW_BYTES)))
                 self.memory.write_row(system, value)
                 self.banks.count(bank, SAMPLES_PER_ROW, cycle + 1, False)
         return CAUSE_NONE
@@ -393,7 +592,11 @@ class Dma(RegisterDevice):
             if value & 3 == 3:
                 raise DmaModelError("a DMA_CTRL write with START and ABORT is outside the model")
             # ABORT is ignored while idle or stopping
-            running = self.start_cycle is not None and self.end_cycle is None and cycle > self.start_cycle
+            running = (
+                self.start_cycle is not None
+                and cycle > self.start_cycle
+                and (self.end_cycle is None or cycle < self.end_cycle)
+            )
             if value & 2 and running and not self.stopping:
                 self.stop_early(cycle, CAUSE_ABORT, "ABORT")
             if value & 1 and not self.busy(cycle, probe=False):

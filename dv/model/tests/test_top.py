@@ -13,7 +13,7 @@ sys.path.insert(0, os.path.dirname(HERE))
 
 from mbp_model import calu, xbar  # noqa: E402
 from mbp_model.dma import (  # noqa: E402
-    CAUSE_ABORT, CAUSE_BANK, CAUSE_DESC, CAUSE_SLVERR, STATUS_BUSY, STATUS_DONE, STATUS_ERROR, Dma, DmaModelError,
+    CAUSE_ABORT, CAUSE_BANK, CAUSE_DESC, CAUSE_SLVERR, STATUS_BUSY, STATUS_DONE, STATUS_ERROR, AxiLog, Dma, DmaModelError,
     SystemMemory)
 from mbp_model.iss import VCLASS_CFG, VCLASS_OP, VectorPush  # noqa: E402
 from mbp_model.vseq import AluCluster  # noqa: E402
@@ -456,6 +456,92 @@ class DmaTest(unittest.TestCase):
         measured[23] = 0
         self.assertEqual(self.dma.read(0x2_3008, 23), (True, STATUS_ERROR | (CAUSE_SLVERR << 4)))
         self.assertEqual(self.dma.read(0x2_3010, 24), (True, 0x100))
+
+
+class DmaAbortLogTest(unittest.TestCase):
+    """Aborts placed against a logged AXI run: two LOADs, or a LOAD and the SAVE behind it."""
+
+    BACKGROUND = 0xEEEE_0000
+
+    def setUp(self):
+        self.ownership = xbar.Ownership()
+        self.ownership.set_owner(5, 0, xbar.DMA)
+        self.banks = xbar.Banks()
+        for offset in range(32):
+            self.banks.write(5, offset, self.BACKGROUND + offset)
+        self.memory = SystemMemory()
+        self.memory.rows.update({0x100 + row: 0x1000 + row for row in range(8)})
+        self.dma = Dma(self.memory, self.ownership, self.banks)
+        self.folder = tempfile.TemporaryDirectory()
+
+    def tearDown(self):
+        self.folder.cleanup()
+
+    def run_list(self, lines, abort, delay):
+        path = os.path.join(self.folder.name, "axi.log")
+        with open(path, "w", encoding="ascii") as log:
+            log.write("\n".join(lines) + "\n")
+        self.dma.axi_log = AxiLog(path)
+        self.dma.abort_delay = delay
+        self.dma.write(0x2_3004, 0x100, 10)
+        self.dma.write(0x2_3000, 1, 11)
+        self.dma.write(0x2_3000, 2, abort)
+
+    def two_loads(self, abort, delay):
+        self.memory.rows[0x10] = DmaTest.descriptor(0x110, 0x1000, 5, 0, 4, 0)
+        self.memory.rows[0x11] = DmaTest.descriptor(0, 0x1040, 5, 16, 4, 4)
+        beats = [f"r {cycle} 0 {int(cycle == 21)}" for cycle in (18, 19, 20, 21)]
+        later = [f"r {cycle} 0 {int(cycle == 28)}" for cycle in (25, 26, 27, 28)]
+        self.run_list(["ar 13 00000100 0", "r 15 0 1", "ar 16 00001000 3", "ar 17 00000110 0"] + beats
+                      + ["r 22 0 1", "ar 23 00001040 3"] + later + ["idle 32"], abort, delay)
+
+    def bank_rows(self, first, count):
+        return [self.banks.read(5, offset) for offset in range(4 * first, 4 * (first + count), 4)]
+
+    def test_beats_before_the_abort_land(self):
+        self.two_loads(26, 0)
+        self.assertEqual(self.dma.status, STATUS_ERROR | (CAUSE_ABORT << 4))
+        self.assertEqual((self.dma.done_count, self.dma.err_desc, self.dma.cur_desc), (1, 0x110, 0x110))
+        self.assertEqual(self.bank_rows(0, 5), [0x1000, 0x1001, 0x1002, 0x1003, 0x1004])
+        self.assertEqual(self.bank_rows(5, 3), [self.BACKGROUND + 20, self.BACKGROUND + 24, self.BACKGROUND + 28])
+        self.assertEqual((self.dma.busy(31), self.dma.busy(32)), (True, False))
+        self.assertFalse(self.dma.mismatches)
+
+    def test_abort_delay_moves_the_cut(self):
+        self.two_loads(26, -1)
+        self.assertEqual(self.bank_rows(4, 2), [self.BACKGROUND + 16, self.BACKGROUND + 20])
+        self.assertEqual(self.dma.done_count, 1)
+
+    def test_descriptor_landed_but_not_completed(self):
+        self.two_loads(22, 0)
+        self.assertEqual(self.bank_rows(0, 5), [0x1000, 0x1001, 0x1002, 0x1003, self.BACKGROUND + 16])
+        self.assertEqual((self.dma.done_count, self.dma.err_desc), (0, 0x100))
+
+    def load_then_save(self, strobes):
+        self.memory.rows[0x10] = DmaTest.descriptor(0x110, 0x1000, 5, 0, 2, 0)
+        self.memory.rows[0x11] = DmaTest.descriptor(0, 0x3000, 5, 0, 2, 1 | 4)
+        self.run_list(["ar 13 00000100 0", "r 15 0 1", "ar 16 00001000 1", "ar 17 00000110 0", "r 18 0 0",
+                       "r 19 0 1", "r 20 0 1", "aw 30 00003000 1", f"w 31 {strobes} 0", "w 32 0000 1", "b 34 2",
+                       "idle 36"], 26, 0)
+
+    def test_abort_between_a_load_and_a_save(self):
+        self.load_then_save("0000")
+        self.assertEqual(self.dma.status, STATUS_ERROR | (CAUSE_ABORT << 4))
+        self.assertEqual((self.dma.done_count, self.dma.err_desc, self.dma.cur_desc), (1, 0x110, 0x110))
+        self.assertEqual(self.bank_rows(0, 2), [0x1000, 0x1001])
+        self.assertNotIn(0x300, self.memory.rows)
+        self.assertNotIn(0x301, self.memory.rows)
+        self.assertFalse(self.dma.mismatches)
+
+    def test_strobes_after_the_abort_are_a_mismatch(self):
+        self.load_then_save("ffff")
+        self.assertEqual(len(self.dma.mismatches), 1)
+
+    def test_error_before_the_abort_is_outside(self):
+        self.memory.rows[0x10] = DmaTest.descriptor(0, 0x1000, 5, 0, 4, 4)
+        with self.assertRaises(DmaModelError):
+            self.run_list(["ar 13 00000100 0", "r 15 0 1", "ar 16 00001000 3", "r 18 2 0", "r 19 0 0", "r 20 0 0",
+                           "r 21 0 1", "idle 24"], 22, 0)
 
 
 # ============================================================================
