@@ -380,11 +380,11 @@ class Dma(RegisterDevice):
         responses = {id(item): [] for item in self.walk}
         first_burst = {}
 
-        def owner(address, direction):
+        def owner(address, direction, when):
             for item in self.walk:
                 if item.direction == direction and item.system <= address < item.system + ROW_BYTES * item.rows:
                     return item
-            raise DmaModelError(f"burst at {address:#010x} in cycle {event[0]} belongs to no descriptor of the list")
+            raise DmaModelError(f"burst at {address:#010x} in cycle {when} belongs to no descriptor of the list")
 
         for event in events:
             kind, when = event[1], event[0]
@@ -393,12 +393,12 @@ class Dma(RegisterDevice):
                 if address in addresses and length == 0:
                     reads.append([None, 0, 1])
                     continue
-                item = owner(address, LOAD)
+                item = owner(address, LOAD, when)
                 first_burst.setdefault(id(item), (when, item))
                 reads.append([item, (address - item.system) // ROW_BYTES, length + 1])
             elif kind == "aw":
                 address, length = event[2], event[3]
-                item = owner(address, SAVE)
+                item = owner(address, SAVE, when)
                 first_burst.setdefault(id(item), (when, item))
                 writes.append([item, (address - item.system) // ROW_BYTES, length + 1, []])
             elif kind == "r":

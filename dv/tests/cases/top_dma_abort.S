@@ -25,7 +25,8 @@
         sw      t1, 0(t0)
         .endm
 
-# Poll until idle, then status in t1, error descriptor in t3, done count in t4
+# Poll until idle, then status in t1, error descriptor in t3, done count in
+# t4 and current descriptor in s2, which the model checks through the trace
         .macro  DMA_WAIT
         li      t0, MBP_DMA_STATUS
 .Lwait_poll\@:
@@ -36,6 +37,8 @@
         lw      t3, 0(t0)
         li      t0, MBP_DMA_DONE_COUNT
         lw      t4, 0(t0)
+        li      t0, MBP_DMA_CUR_DESC
+        lw      s2, 0(t0)
         .endm
 
         .macro  WAIT_DONE_COUNT count

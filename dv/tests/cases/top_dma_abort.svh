@@ -17,7 +17,6 @@ localparam int unsigned ABORT_AW_RELEASE = 4;
 int unsigned first_idle_starts = 0;
 int abort_log = 0;
 bit abort_write_error = 1'b0;
-bit gap_hold = 1'b0;
 bit gap_held = 1'b0;
 int unsigned gap_aw_stall = 0;
 
@@ -82,11 +81,9 @@ task automatic hold_gap_writes();
     m_axi_araddr == ABORT_GAP_DATA);
   gap_aw_stall = sysmem.aw_stall;
   sysmem.aw_stall = 100;
-  gap_hold = 1'b1;
   @(posedge clk iff check_reset.abort_write && dma_busy);
   repeat (ABORT_AW_RELEASE) @(posedge clk);
   sysmem.aw_stall = gap_aw_stall;
-  gap_hold = 1'b0;
   gap_held = 1'b1;
   $display("write addresses held for the abort between descriptors up to cycle %0d", cycle);
 endtask
@@ -141,15 +138,19 @@ task automatic check_copy(input string name, input logic [31:0] source, input lo
 endtask
 
 task automatic hook_after_end();
+  int unsigned errors_expected = abort_write_error ? 1 : 0;
   check_copy("completed descriptors", ABORT_LONG_DATA, ABORT_SAVED_LONG, ABORT_SAVED_ROWS);
   check_copy("short list", ABORT_SHORT_DATA, ABORT_SAVED_SHORT, ABORT_SHORT_ROWS);
   if (sysmem.row_exists(ABORT_GAP_SAVE)) note_error("the SAVE behind the gap abort wrote a row");
   if (first_idle_starts == 0)
     note_error("no START was written in the first idle cycle after an abort");
   if (!gap_held) note_error("the write addresses were never held for the gap abort");
-  if (sysmem.error_response_count != (abort_write_error ? 1 : 0)) begin
-    note_error($sformatf("%0d error responses, expected %0d", sysmem.error_response_count,
-                         abort_write_error ? 1 : 0));
+  if (sysmem.error_response_count != errors_expected) begin
+    note_error($sformatf(
+               "%0d error responses, expected %0d", sysmem.error_response_count, errors_expected));
   end
-  if (abort_log != 0) $fclose(abort_log);
+  if (abort_log != 0) begin
+    $fclose(abort_log);
+    abort_log = 0;
+  end
 endtask
