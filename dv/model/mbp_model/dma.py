@@ -95,12 +95,13 @@ def read_rows(path):
 class AxiLog:
     """Port handshakes and idle cycles that the testbench logs, in controller cycles.
 
-    Lines are ``ar CYCLE ADDRESS LEN``, ``r CYCLE RESP LAST``, ``aw CYCLE
-    ADDRESS LEN``, ``w CYCLE STROBES LAST``, ``b CYCLE RESP`` and ``idle
-    CYCLE``, addresses and strobes in hex.
+    Lines are ``ar CYCLE ADDRESS LEN PRESENTED``, ``r CYCLE RESP LAST``,
+    ``aw CYCLE ADDRESS LEN PRESENTED``, ``w CYCLE STROBES LAST``, ``b CYCLE
+    RESP`` and ``idle CYCLE``, addresses and strobes in hex. PRESENTED is
+    the first cycle with the request valid.
     """
 
-    FIELDS = {"ar": 3, "r": 3, "aw": 3, "w": 3, "b": 2, "idle": 1}
+    FIELDS = {"ar": 4, "r": 3, "aw": 4, "w": 3, "b": 2, "idle": 1}
 
     def __init__(self, path):
         self.events = []
@@ -114,7 +115,7 @@ class AxiLog:
                     raise ValueError(f"{path}:{line_number}: cannot read {line.strip()!r}")
                 cycle = int(fields[1])
                 if kind in ("ar", "aw"):
-                    values = (int(fields[2], 16), int(fields[3]))
+                    values = (int(fields[2], 16), int(fields[3]), int(fields[4]))
                 elif kind == "w":
                     values = (int(fields[2], 16), int(fields[3]))
                 else:
@@ -388,6 +389,11 @@ class Dma(RegisterDevice):
 
         for event in events:
             kind, when = event[1], event[0]
+            if kind in ("ar", "aw") and event[4] >= cycle + 2:
+                self.mismatches.append(f"{kind.upper()} request at {event[2]:#010x} presented in cycle {event[4]}, "
+                                       f"after the abort of cycle {cycle}")
+            if kind in ("r", "b") and when >= self.end_cycle:
+                self.mismatches.append(f"{kind.upper()} response in cycle {when}, when the list had ended in cycle {self.end_cycle}")
             if kind == "ar":
                 address, length = event[2], event[3]
                 if address in addresses and length == 0:

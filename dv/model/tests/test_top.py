@@ -492,8 +492,8 @@ class DmaAbortLogTest(unittest.TestCase):
         self.memory.rows[0x11] = DmaTest.descriptor(0, 0x1040, 5, 16, 4, 4)
         beats = [f"r {cycle} 0 {int(cycle == 21)}" for cycle in (18, 19, 20, 21)]
         later = [f"r {cycle} 0 {int(cycle == 28)}" for cycle in (25, 26, 27, 28)]
-        self.run_list(["ar 13 00000100 0", "r 15 0 1", "ar 16 00001000 3", "ar 17 00000110 0"] + beats
-                      + ["r 22 0 1", "ar 23 00001040 3"] + later + ["idle 32"], abort, delay)
+        self.run_list(["ar 13 00000100 0 12", "r 15 0 1", "ar 16 00001000 3 15", "ar 17 00000110 0 16"] + beats
+                      + ["r 22 0 1", "ar 23 00001040 3 22"] + later + ["idle 32"], abort, delay)
 
     def bank_rows(self, first, count):
         return [self.banks.read(5, offset) for offset in range(4 * first, 4 * (first + count), 4)]
@@ -517,12 +517,12 @@ class DmaAbortLogTest(unittest.TestCase):
         self.assertEqual(self.bank_rows(0, 5), [0x1000, 0x1001, 0x1002, 0x1003, self.BACKGROUND + 16])
         self.assertEqual((self.dma.done_count, self.dma.err_desc), (0, 0x100))
 
-    def load_then_save(self, strobes):
+    def load_then_save(self, strobes, presented=27, idle=36):
         self.memory.rows[0x10] = DmaTest.descriptor(0x110, 0x1000, 5, 0, 2, 0)
         self.memory.rows[0x11] = DmaTest.descriptor(0, 0x3000, 5, 0, 2, 1 | 4)
-        self.run_list(["ar 13 00000100 0", "r 15 0 1", "ar 16 00001000 1", "ar 17 00000110 0", "r 18 0 0",
-                       "r 19 0 1", "r 20 0 1", "aw 30 00003000 1", f"w 31 {strobes} 0", "w 32 0000 1", "b 34 2",
-                       "idle 36"], 26, 0)
+        self.run_list(["ar 13 00000100 0 12", "r 15 0 1", "ar 16 00001000 1 15", "ar 17 00000110 0 16", "r 18 0 0",
+                       "r 19 0 1", "r 20 0 1", f"aw 30 00003000 1 {presented}", f"w 31 {strobes} 0", "w 32 0000 1",
+                       "b 34 2", f"idle {idle}"], 26, 0)
 
     def test_abort_between_a_load_and_a_save(self):
         self.load_then_save("0000")
@@ -537,10 +537,18 @@ class DmaAbortLogTest(unittest.TestCase):
         self.load_then_save("ffff")
         self.assertEqual(len(self.dma.mismatches), 1)
 
+    def test_request_presented_after_the_abort_is_a_mismatch(self):
+        self.load_then_save("0000", presented=28)
+        self.assertEqual(len(self.dma.mismatches), 1)
+
+    def test_idle_before_the_last_response_is_a_mismatch(self):
+        self.load_then_save("0000", idle=34)
+        self.assertEqual(len(self.dma.mismatches), 1)
+
     def test_error_before_the_abort_is_outside(self):
         self.memory.rows[0x10] = DmaTest.descriptor(0, 0x1000, 5, 0, 4, 4)
         with self.assertRaises(DmaModelError):
-            self.run_list(["ar 13 00000100 0", "r 15 0 1", "ar 16 00001000 3", "r 18 2 0", "r 19 0 0", "r 20 0 0",
+            self.run_list(["ar 13 00000100 0 12", "r 15 0 1", "ar 16 00001000 3 15", "r 18 2 0", "r 19 0 0", "r 20 0 0",
                            "r 21 0 1", "idle 24"], 22, 0)
 
 

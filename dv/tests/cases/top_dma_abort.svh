@@ -30,15 +30,28 @@ endfunction
 // ============================================================================
 
 // Port handshakes and the first idle cycle of every list, in controller
-// cycles. The model takes from it which rows an abort let through.
+// cycles. The model takes from it which rows an abort let through. An
+// address handshake also gives the cycle in which its request was first
+// presented.
+longint ar_presented = -1;
+longint aw_presented = -1;
+
 always @(posedge clk) begin
   if (abort_log != 0 && mbp_tb_pkg::core_running) begin
-    if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1)
-      $fwrite(abort_log, "ar %0d %08x %0d\n", mbp_tb_pkg::core_count, m_axi_araddr, m_axi_arlen);
+    if (m_axi_arvalid === 1'b1 && ar_presented < 0) ar_presented = mbp_tb_pkg::core_count;
+    if (m_axi_awvalid === 1'b1 && aw_presented < 0) aw_presented = mbp_tb_pkg::core_count;
+    if (m_axi_arvalid === 1'b1 && m_axi_arready === 1'b1) begin
+      $fwrite(abort_log, "ar %0d %08x %0d %0d\n", mbp_tb_pkg::core_count, m_axi_araddr,
+              m_axi_arlen, ar_presented);
+      ar_presented = -1;
+    end
     if (m_axi_rvalid === 1'b1 && m_axi_rready === 1'b1)
       $fwrite(abort_log, "r %0d %0d %0d\n", mbp_tb_pkg::core_count, m_axi_rresp, m_axi_rlast);
-    if (m_axi_awvalid === 1'b1 && m_axi_awready === 1'b1)
-      $fwrite(abort_log, "aw %0d %08x %0d\n", mbp_tb_pkg::core_count, m_axi_awaddr, m_axi_awlen);
+    if (m_axi_awvalid === 1'b1 && m_axi_awready === 1'b1) begin
+      $fwrite(abort_log, "aw %0d %08x %0d %0d\n", mbp_tb_pkg::core_count, m_axi_awaddr,
+              m_axi_awlen, aw_presented);
+      aw_presented = -1;
+    end
     if (m_axi_wvalid === 1'b1 && m_axi_wready === 1'b1)
       $fwrite(abort_log, "w %0d %04x %0d\n", mbp_tb_pkg::core_count, m_axi_wstrb, m_axi_wlast);
     if (m_axi_bvalid === 1'b1 && m_axi_bready === 1'b1)
