@@ -467,10 +467,12 @@ class Dma(RegisterDevice):
             done += 1
         if done == len(self.walk):
             raise DmaModelError(f"ABORT in cycle {cycle} after every descriptor of the list completed")
+        if any(item.interrupt for item in self.walk[done:]):
+            raise DmaModelError(f"ABORT in cycle {cycle}: DMA_DONE of a descriptor that did not complete is outside the model")
 
-        # Undo the rows that did not land
-        for item, undo in self.undo:
-            for row, old in undo:
+        # Undo the rows that did not land, latest first
+        for item, undo in reversed(self.undo):
+            for row, old in reversed(undo):
                 if row in landed[id(item)]:
                     continue
                 if item.direction == LOAD:
