@@ -810,6 +810,8 @@ def check_expectations(model, expectations, limits=()):
                              and operation.streams["A"].start - operation.streams["A"].base + operation.length > operation.streams["A"].length),
         "bitrev_continued": sum(1 for _, _, accepted in model.banks.foreign_bitrev if accepted),
         "bitrev_continue_refused": sum(1 for _, _, accepted in model.banks.foreign_bitrev if not accepted),
+        "abort_in_flight": sum(1 for entry in model.dma.lists if entry.get("in_flight")),
+        "abort_between": sum(1 for entry in model.dma.lists if entry.get("between")),
         "reset_edge_beat": sum(1 for channel in model.front_end.channels for first, last in channel.reset_windows
                                if first > 0 and any(cycle == last + 1 for cycle, _ in channel.accepted)),
     }

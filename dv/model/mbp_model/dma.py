@@ -502,8 +502,13 @@ class Dma(RegisterDevice):
             DMA_ERR_DESC: [previous_err_desc, self.err_desc],
             DMA_DONE_COUNT: list(range(done + 1)),
         }
+        # Kind of cut, for the test's expectations
+        cut = self.walk[done]
+        started = id(cut) in first_burst and first_burst[id(cut)][0] < cycle
+        dropped = any(when >= cutoff for when, _ in beats[id(cut)].values())
         self.lists[-1].update({"cause": CAUSE_ABORT, "descriptors": done, "abort": cycle,
-                               "landed": sum(len(rows) for rows in landed.values())})
+                               "landed": sum(len(rows) for rows in landed.values()),
+                               "in_flight": started and dropped, "between": done > 0 and not started})
 
     def bank_taken(self, bank, effective):
         if self.start_cycle is None or effective <= self.start_cycle or self.end_cycle is not None:
