@@ -1876,9 +1876,8 @@ not its timing.
   clear it.
 * After an ABORT write the DMA presents no new AR or AW request from the
   second cycle on. A request that is already valid waits for its handshake.
-* An ABORT written in cycle m cuts the transfers at a cycle c from m-2 to
-  m+2. The design fixes c against m, so the offset is the same for every
-  abort. The read beats taken before c are written to their banks and the
+* An ABORT written in cycle m cuts the transfers at cycle c = m-1. The read
+  beats taken before c are written to their banks and the
   later ones are not. W beats sent before c carry their rows with all
   strobes set, and those sent from c on have all strobes low. A LOAD
   descriptor has completed at the abort when its last beat was taken before

@@ -35,7 +35,7 @@ found by a test, a probe or by reading the design, each with its reason.
    * - Hard reset test checks part of its run against the model
      - ``top_hard_reset`` checks the first-cycle accesses, the reset values and a full second run against the model, and memory written by the cut run is discarded, as the specification leaves it undefined
    * - DMA aborts are checked against the testbench's AXI log
-     - The model covers the DMA's memory effects and not its timing, so for ``top_dma_abort`` it takes the cycle of every AXI handshake and the end of every list from the testbench's log, and decides from them and the specification which rows an abort lets through. The specification leaves the cut cycle to the design within five cycles around the ABORT write, so the check passes on the first offset that matches all three aborts of a run. In ``make test TESTS=top_dma_abort`` seed 1 matches only a cut one cycle before the write, and seed 2 matches that cut and one in the cycle of the write. The bank images reach the comparison through a SAVE by the DMA itself at the end of the program, the end of a list comes from BUSY inside the block, and an error response before an abort's cut is outside the model
+     - The model covers the DMA's memory effects and not its timing, so for ``top_dma_abort`` it takes the cycle of every AXI handshake and the end of every list from the testbench's log, and decides from them and the specification which rows an abort lets through. The specification was silent on the cycle of the cut, and the rule now written there (one cycle before the ABORT write) was taken from the design's behaviour in this test rather than set beforehand. The bank images reach the comparison through a SAVE by the DMA itself at the end of the program, the end of a list comes from BUSY inside the block, and an error response before an abort's cut is outside the model
    * - DMA timing in the job tests comes from the testbench
      - The reference model does not cover DMA timing, so ``top_job_chain`` takes the DMA_DONE cycles from the testbench's log of AXI write responses. That log is stimulus timing rather than a design output
    * - MAC model shared by the unit testbench

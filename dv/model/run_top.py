@@ -23,7 +23,7 @@ from mbp_model.vmac import MacCluster, VmacRegisters  # noqa: E402
 from mbp_model.vseq import AluCluster, UnsupportedError, VseqRegisters  # noqa: E402
 
 MASK128 = (1 << 128) - 1
-ABORT_DELAYS = (-2, -1, 0, 1, 2)
+ABORT_CUT = -1
 FINAL = 1 << 62
 
 # ============================================================================
@@ -387,8 +387,8 @@ def main():
     parser.add_argument("--antennas", help="folder for the antenna beat schedules and channel reset windows")
     parser.add_argument("--write-responses", help="testbench log of AXI write response cycles, for DMA_DONE")
     parser.add_argument("--axi-log", help="testbench log of AXI handshakes and idle cycles, for the rows an abort lets through")
-    parser.add_argument("--abort-delay", type=int, choices=ABORT_DELAYS,
-                        help="cycles from an ABORT write to the first read beat it keeps out; without it every one is tried")
+    parser.add_argument("--abort-delay", type=int, default=ABORT_CUT,
+                        help="cycles from an ABORT write to the cut of its transfers (the specification's is -1)")
     parser.add_argument("--compare-sysmem", help="final system memory image of the testbench to compare")
     parser.add_argument("--compare-antennas", help="testbench log of accepted antenna beats to compare")
     parser.add_argument("--jobs", action="store_true", help="compare every job start and end with the RTL commit log")
@@ -399,8 +399,6 @@ def main():
     parser.add_argument("--expect", action="append", default=[], help="NAME=COUNT: a case the run must contain")
     parser.add_argument("--limit", action="append", default=[], help="NAME=COUNT: a case the run may contain at most")
     args = parser.parse_args()
-    if args.axi_log and args.abort_delay is None:
-        return try_abort_delays(sys.argv[1:])
     if (
         args.compare_commits
         and not args.out
@@ -440,7 +438,7 @@ def main():
     if args.antennas:
         write_antennas(model, args.antennas)
     model.dma.axi_log = axi_log
-    model.dma.abort_delay = args.abort_delay or 0
+    model.dma.abort_delay = args.abort_delay
     status = 0
     try:
         model.run()
@@ -528,20 +526,6 @@ def main():
 # ============================================================================
 # DMA abort
 # ============================================================================
-
-
-def try_abort_delays(arguments):
-    """Run the comparison once for each abort delay the specification allows, and pass on the first that matches."""
-    for delay in ABORT_DELAYS:
-        print(f"run_top: abort delay {delay}")
-        result = subprocess.run([sys.executable, os.path.abspath(__file__)] + arguments + ["--abort-delay", str(delay)], check=False)
-        if result.returncode == 0:
-            print(f"run_top: the run matches with abort delay {delay}")
-            return 0
-        if result.returncode == 2:
-            return 2
-    print(f"run_top: no abort delay of {', '.join(map(str, ABORT_DELAYS))} matches the run")
-    return 1
 
 
 def compare_sysmem(memory, path):
