@@ -45,6 +45,28 @@ set_driving_cell -lib_cell $port_driver -pin Y $data_inputs
 set_load $port_load [all_outputs]
 
 # ----------------------------------------------------------------------------
+# Paths from port to port
+# ----------------------------------------------------------------------------
+
+# A path from an input to an output starts and ends at the integrator's
+# registers on one tree, so the spread of the block's own tree between its
+# early and late arrival must not count on it. clk_port carries that spread
+# from the layout flow on, and a hold check of such a path (rst_ni to the
+# antenna tready outputs) then failed by the whole spread. These paths are
+# therefore timed on a second virtual clock with the same budget and no
+# latency, and clk_port times only the paths that meet a register.
+create_clock -name clk_feed -period $clock_period
+
+set_input_delay  -clock clk_feed -max $input_delay_max  -add_delay $data_inputs
+set_input_delay  -clock clk_feed -min $input_delay_min  -add_delay $data_inputs
+set_output_delay -clock clk_feed -max $output_delay_max -add_delay [all_outputs]
+set_output_delay -clock clk_feed -min $output_delay_min -add_delay [all_outputs]
+
+set_false_path -from [get_clocks clk_port] -to [get_clocks clk_port]
+set_false_path -from [get_clocks clk_feed] -to [get_clocks {clk clk_port}]
+set_false_path -from [get_clocks {clk clk_port}] -to [get_clocks clk_feed]
+
+# ----------------------------------------------------------------------------
 # Reset
 # ----------------------------------------------------------------------------
 
