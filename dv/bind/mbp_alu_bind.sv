@@ -104,6 +104,9 @@ bind mbp_vseq mbp_vseq_cover #(
     .len_i      (head.len),
     .push_i     (vq.push),
     .fault_now_i(fault_now),
+    .cfg_push_i (push_ok && vq.instr.vclass == mbp_pkg::VCLASS_CFG),
+    .cfg_apply_i(cfg_start),
+    .running_i  (sched_active),
     .step_i     (decide),
     .dump_i     (step_dump),
     .bcast_i    (bcast_cur)

@@ -13,6 +13,9 @@ module mbp_vseq_cover
     input logic [VLEN_W-1:0] len_i,
     input logic              push_i,
     input logic              fault_now_i,
+    input logic              cfg_push_i,
+    input logic              cfg_apply_i,
+    input logic              running_i,
     input logic              step_i,
     input logic              dump_i,
     input logic              bcast_i
@@ -32,6 +35,11 @@ module mbp_vseq_cover
   // ==========================================================================
   cover_fault_at_push :
   cover property (@(posedge clk_i) disable iff (!rst_ni) push_i && fault_now_i);
+
+  // A configuration write taken by the queue or applied at its head while
+  // an operation presents its steps
+  cover_cfg_write_running :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) (cfg_push_i || cfg_apply_i) && running_i);
 
   // ==========================================================================
   // Broadcast correlation
