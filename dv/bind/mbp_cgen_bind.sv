@@ -31,10 +31,10 @@ bind mbp_cgen_ctx mbp_cgen_ctx_chk u_cgen_ctx_chk (
     .state_b_i  (state_b_q)
 );
 
-bind mbp_cgen mbp_cgen_cover u_cgen_cover (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .advance_i      (code.advance),
-    .context_write_i(write_1_q.valid || write_2_q.valid),
-    .jump_i         (jump_start)
+bind mbp_cgen_ctx mbp_cgen_cover u_cgen_cover (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .stepping_i(stepping),
+    .write_i   (write_i),
+    .jump_i    (jump_i)
 );

@@ -35,5 +35,6 @@ bind mbp_dfe_chan mbp_dfe_cover u_dfe_cover (
     .rst_ni      (rst_ni),
     .decim_log2_i(cfg_i.decim_log2),
     .store_i     (port.req),
+    .refused_i   (port.refused),
     .overrun_i   (overrun_o)
 );

@@ -20,7 +20,6 @@ bind mbp_evt mbp_evt_cover u_evt_cover (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .start_i       (job.start),
-    .wfi_wait_i    (job.wfi_wait),
     .fire_i        (u_trig.fire),
     .started_i     (u_trig.started),
     .status_set_i  (irq_set),

@@ -8,7 +8,6 @@ module mbp_evt_cover
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic                    start_i,
-    input logic                    wfi_wait_i,
     input logic [NUM_TRIGGERS-1:0] fire_i,
     input logic [NUM_TRIGGERS-1:0] started_i,
     input logic [     NUM_IRQ-1:0] status_set_i,
@@ -29,14 +28,6 @@ module mbp_evt_cover
 
   cover_trig_pair :
   cover property (@(posedge clk_i) disable iff (!rst_ni) !$onehot0(fire_i));
-
-  // The wait resumes in the very cycle the start falls due
-  cover_trig_at_job_end :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) start_i && $rose(wfi_wait_i));
-
-  // The wait is set in the cycle after the WFI is in execute
-  cover_fire_at_wfi :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) (fire_i != '0) ##1 $rose(wfi_wait_i));
 
   // ==========================================================================
   // Status registers

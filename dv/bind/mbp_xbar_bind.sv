@@ -55,12 +55,11 @@ bind mbp_xbar mbp_xbar_cover u_xbar_cover (
 );
 
 bind mbp_mem_agen mbp_agen_cover u_agen_cover (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .step_i      (step_i),
-    .open_i      (open_i),
-    .circular_i  (mode_q == mbp_pkg::AMODE_CIRC),
-    .falling_i   (falling_q),
-    .first_i     (offset_o[0]),
-    .last_first_i(window_q[0])
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .step_i    (step_i),
+    .circular_i(open_i ? (desc_i.mode == mbp_pkg::AMODE_CIRC) : (mode_q == mbp_pkg::AMODE_CIRC)),
+    .falling_i (open_i ? open_falling : falling_q),
+    .count_i   (count_i),
+    .offset_i  (offset_o)
 );

@@ -50,6 +50,7 @@ dv/bind/mbp_code_chk.sv
 dv/bind/mbp_vlsu_cover.sv
 dv/bind/mbp_code_bind.sv
 dv/bind/mbp_regdec_cover.sv
+dv/bind/mbp_job_cover.sv
 dv/bind/mbp_top_cover_bind.sv
 -f dv/tb/mbp_tb.f
 dv/bind/mbp_core_clock.sv
