@@ -53,8 +53,8 @@ The summary (``summary.txt``) and the uncovered line ranges and branches
 Cover points
 ============
 
-The test plan's corner cases, the key event of each use case and the rows
-of the collision table that the tests can reach are written as cover
+The test plan's corner cases, the key event of each use case and every
+row of the specification's collision table are written as cover
 properties. They are placed in checker modules under ``dv/bind`` (the
 ``*_cover.sv`` files), which the bind files of each unit attach to the RTL.
 The unit testbenches bind the same modules, so a point counts when any
@@ -80,17 +80,17 @@ run given under Results.
      - An operation of 4,096 elements starts
      - ``top_alu_corr``, ``top_alu_drop``, ``alu_cluster`` and 17 more
    * - ``cover_circ_wrap``
-     - A continued step of a circular stream starts behind the step before it, so the buffer wraps inside a vector
-     - ``top_alu_ops``, ``top_mac_ops``, ``xbar`` and 11 more
+     - Two elements of one step of a circular stream lie on both sides of the buffer end, so the buffer wraps inside an operation
+     - ``top_dfe_circ``, ``xbar``
    * - ``cover_reconnect_draining``
      - Read data of the old owner returns in the first cycle of a bank's new owner
      - ``top_alu_drop``, ``top_cgen_fault``, ``xbar`` and 4 more
    * - ``cover_trig_at_job_end``
-     - A job start falls due in the cycle the controller resumes its wait
-     - ``evt_directed``, ``evt_random``
+     - A trigger fires in the cycle the WFI that ends a job retires, which is the job's last instruction
+     - ``top_trig_arm_store``
    * - ``cover_jump_mid_vector``
-     - A context's phase jump is written while the code generator feeds a running operation
-     - ``top_cgen_codes``, ``top_cgen_jump``, ``cgen_galois`` and 12 more
+     - A phase jump lands on a context in a cycle in which a step of the running operation advances that context
+     - ``top_cgen_jump``, ``cgen_jump``
    * - ``cover_job_on_time``
      - A trigger starts its job 4 cycles after its fire, 9 cycles from the sample to the job's first instruction
      - ``evt_directed``, ``evt_random``
@@ -98,17 +98,17 @@ run given under Results.
      - A front-end channel raises an overrun
      - ``dfe_channel``
    * - ``cover_fir_store_d1``
-     - A filter output is presented for storage at decimation 1
-     - ``dfe_channel``
+     - A filter output at decimation 1 is written, its bank taking the step without a refusal
+     - ``top_dfe_fir``, ``top_trig_arm_store``, ``dfe_channel`` and 1 more
    * - ``cover_fir_store_d2``
      - The same at decimation 2
-     - ``dfe_channel``
+     - ``top_dfe_fir``, ``dfe_channel``
    * - ``cover_fir_store_d4``
      - The same at decimation 4
-     - ``dfe_channel``
+     - ``top_dfe_fir``, ``dfe_channel``
    * - ``cover_fir_store_d8``
      - The same at decimation 8
-     - ``dfe_channel``
+     - ``top_dfe_fir``, ``top_dfe_circ``, ``dfe_channel``
    * - ``cover_bfly_stage``
      - A butterfly element leaves the MAC pipeline
      - ``top_mac_fft``, ``top_mac_ops``, ``mac_datapath`` and 5 more
@@ -130,6 +130,9 @@ run given under Results.
    * - ``cover_host_ctl_same_reg``
      - Host and controller address one register in one cycle
      - ``top_axil_regs``, ``top_axil_regs_min`` and 1 more
+   * - ``cover_own_ctl_host``
+     - Host and controller present ownership commands naming one bank in one cycle
+     - ``top_own_collide``
    * - ``cover_own_back_to_back``
      - An ownership command names the bank of a command accepted in the cycle before
      - ``xbar``
@@ -137,8 +140,8 @@ run given under Results.
      - A step enters a bank in the cycle its new owner takes effect
      - ``top_mac_share``, ``top_mac_take_1``, ``xbar`` and 1 more
    * - ``cover_fire_at_wfi``
-     - A trigger fires in the cycle a WFI is in execute
-     - ``evt_random``
+     - A trigger fires in the cycle the WFI that ends a job is in execute
+     - ``top_trig_arm_store``, ``top_trig_start_decide``
    * - ``cover_start_with_irq``
      - A job start and a due interrupt meet while the controller waits
      - ``ctl_job``, ``ctl_model_wfi``
@@ -151,16 +154,33 @@ run given under Results.
    * - ``cover_fault_at_push``
      - A cluster fault meets the push of a vector instruction
      - ``top_alu_drop``, ``top_mac_fault``, ``alu_cluster`` and 1 more
+   * - ``cover_cfg_write_running``
+     - A configuration write enters a cluster's queue or is applied at its head while an operation of that cluster presents its steps
+     - ``top_alu_ops``, ``top_cgen_jump``
    * - ``cover_ctx_write_running``
-     - A context register write is in flight while the code generator feeds an operation
-     - ``top_cgen_codes``, ``top_cgen_jump``, ``cgen_galois`` and 12 more
+     - A context register write is applied to a context in a cycle in which a step of the running operation advances it
+     - ``top_cgen_jump``, ``cgen_jump``
    * - ``cover_save_then_load``
      - A LOAD descriptor waits for an unfinished SAVE
      - ``top_dma_lists``, ``dma_abort`` and 5 more
 
-Two rows of the collision table have no point yet: controller and host
-ownership commands in one cycle, and a configuration write beside a running
-operation. Both are listed among the known issues.
+``cover_circ_wrap`` counts a wrap between two elements of one step only.
+A wrap that falls between two steps is not counted, because the address
+generator cannot tell the next step of one operation from a stream that
+the next operation continues.
+
+The two job points are bound to the top level, because they need the
+controller's execute and retire signals beside the trigger unit's fire.
+They are therefore not hit in the trigger unit's own testbench.
+
+The table holds 30 points. The rows of the eleven points added or changed
+after the run under Results (``cover_circ_wrap``,
+``cover_trig_at_job_end``, ``cover_jump_mid_vector``, the four
+``cover_fir_store`` points, ``cover_own_ctl_host``, ``cover_fire_at_wfi``,
+``cover_cfg_write_running`` and ``cover_ctx_write_running``) name the tests
+that hit them in one ``make coverage`` run of only the ten tests named in
+those rows. All eleven were hit and every seed passed. Other tests of the
+list may hit them as well.
 
 Results
 =======

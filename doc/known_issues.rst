@@ -46,7 +46,7 @@ found by a test, a probe or by reading the design, each with its reason.
      - ``make formal`` proves for one channel that every output is stored once at its index and address or flagged as lost. The filter's result is left free, so sample values are not proved, and the register page (``DFE_STATUS``, ``DFE_LOST``, the overrun interrupt), the next index sent to the trigger unit, a hard reset in mid-run and two channels naming one bank are not part of the proof. The tests cover these
    * - A disabled channel can still start a late job
      - A channel that is disabled but out of reset finishes the samples it has taken, and these can fire triggers, as the specification states. The interrupt guard ignores channels that are not running, so an interrupt taken in that window can make such a job start late
-   * - Two collision rows have no cover point
-     - Controller and host ownership commands in one cycle, and a configuration write beside a running operation, have no cover point
-   * - Some cover points are looser than their names
-     - ``cover_jump_mid_vector`` and ``cover_ctx_write_running`` do not check that the written context is the one being advanced, ``cover_circ_wrap`` sees a wrap between continued steps only, ``cover_trig_at_job_end`` is a start in the cycle the wait resumes, ``cover_fire_at_wfi`` is a fire followed by the wait one cycle later, and the front-end store points look at the port request rather than at an accepted write
+   * - The circular wrap point sees wraps inside a step only
+     - ``cover_circ_wrap`` counts a wrap between two elements of one step. A wrap that falls exactly between two steps of one operation is not counted, because the address generator cannot tell it from a stream continued by the next operation
+   * - The ownership collision test checks the in-flight rule on half its commands
+     - In ``top_own_collide`` the host's commands that meet the controller's RELEASE also find the bank free, so their SLVERR has a second cause. Only those that meet the controller's CLAIM are refused by the in-flight rule alone
