@@ -49,6 +49,6 @@ found by a test, a probe or by reading the design, each with its reason.
    * - A stopped channel that is enabled does not hold the interrupt at once
      - A channel that is disabled or in reset and holds no sample is not running, so its triggers do not hold the interrupt. The guard sees an enable or a release from reset 3 cycles after it takes effect, and the first output can be stored 13 cycles after the enable write. An interrupt taken in those 3 cycles, or taken just before the host enables the channel, can therefore make a job late when a trigger is armed on one of the first outputs. This was found by reading the design and has no test
    * - Two collision rows have no cover point
-     - Controller and host ownership commands in one cycle, and a configuration write beside a running operation, have no cover point
-   * - Some cover points are looser than their names
-     - ``cover_jump_mid_vector`` and ``cover_ctx_write_running`` do not check that the written context is the one being advanced, ``cover_circ_wrap`` sees a wrap between continued steps only, ``cover_trig_at_job_end`` is a start in the cycle the wait resumes, ``cover_fire_at_wfi`` is a fire followed by the wait one cycle later, and the front-end store points look at the port request rather than at an accepted write
+     - ``cover_circ_wrap`` counts a wrap between two elements of one step. A wrap that falls exactly between two steps of one operation is not counted, because the address generator cannot tell it from a stream continued by the next operation
+   * - The ownership collision test checks the in-flight rule on half its commands
+     - In ``top_own_collide`` the host's commands that meet the controller's RELEASE also find the bank free, so their SLVERR has a second cause. Only those that meet the controller's CLAIM are refused by the in-flight rule alone
