@@ -48,7 +48,7 @@ found by a test, a probe or by reading the design, each with its reason.
      - ``make formal`` proves for one channel that every output is stored once at its index and address or flagged as lost, and the running state that the channel reports to the trigger unit. The filter's result is left free, so sample values are not proved, and the register page (``DFE_STATUS``, ``DFE_LOST``, the overrun interrupt), the next index sent to the trigger unit, a hard reset in mid-run and two channels naming one bank are not part of the proof. The tests cover these
    * - A stopped channel that is enabled does not hold the interrupt at once
      - A channel that is disabled or in reset and holds no sample is not running, so its triggers do not hold the interrupt. The guard sees an enable or a release from reset 3 cycles after it takes effect, and the first output can be stored 13 cycles after the enable write. An interrupt taken in those 3 cycles, or taken just before the host enables the channel, can therefore make a job late when a trigger is armed on one of the first outputs. This was found by reading the design and has no test
-   * - Two collision rows have no cover point
+   * - The circular wrap point sees wraps inside a step only
      - ``cover_circ_wrap`` counts a wrap between two elements of one step. A wrap that falls exactly between two steps of one operation is not counted, because the address generator cannot tell it from a stream continued by the next operation
    * - The ownership collision test checks the in-flight rule on half its commands
      - In ``top_own_collide`` the host's commands that meet the controller's RELEASE also find the bank free, so their SLVERR has a second cause. Only those that meet the controller's CLAIM are refused by the in-flight rule alone
