@@ -193,24 +193,31 @@ model:
 FORMAL_DIR      = $(BUILD_DIR)/formal
 FORMAL_TARGETS := xbar vseq evt dfe
 FORMAL_TASKS   := prove cover
+FORMAL_RUNS    := $(foreach target,$(FORMAL_TARGETS),$(addprefix $(target)_,$(FORMAL_TASKS)))
 
-.PHONY: formal
+.PHONY: formal $(addprefix formal-,$(FORMAL_RUNS))
 
-# Every target runs every task, and the summary lists each result
+# Every target runs every task, TEST_JOBS of them at a time, and the summary
+# lists each result. A task that left no result counts as failed.
 formal:
 	@rm -rf $(FORMAL_DIR) && mkdir -p $(FORMAL_DIR)
-	@cd $(ROOT)/dv/formal && failed=""; \
-	for target in $(FORMAL_TARGETS); do \
-	    for task in $(FORMAL_TASKS); do \
-	        if $(call FORMAL,mbp_$$target.sby,$(FORMAL_DIR)/$${target},$$task) > $(FORMAL_DIR)/$${target}_$$task.log 2>&1; then \
-	            result=pass; \
-	        else \
-	            result=fail; failed="$$failed $${target}_$$task"; \
-	        fi; \
-	        printf '%-14s %-6s %s\n' "$$target" "$$task" "$$result" | tee -a $(FORMAL_DIR)/summary.txt; \
-	    done; \
+	@$(MAKE) --no-print-directory -k -j $(TEST_JOBS) $(addprefix formal-,$(FORMAL_RUNS)) || true
+	@failed=""; \
+	for run in $(FORMAL_RUNS); do \
+	    result=$$(cat $(FORMAL_DIR)/$$run.result 2> /dev/null || echo fail); \
+	    test "$$result" = pass || failed="$$failed $$run"; \
+	    printf '%-14s %-6s %s\n' "$${run%_*}" "$${run##*_}" "$$result" | tee -a $(FORMAL_DIR)/summary.txt; \
 	done; \
 	test -z "$$failed" || { echo "formal: failed:$$failed"; exit 1; }
+
+$(addprefix formal-,$(FORMAL_RUNS)): formal-%:
+	@cd $(ROOT)/dv/formal && \
+	if $(call FORMAL,mbp_$(firstword $(subst _, ,$*)).sby,$(FORMAL_DIR)/$(firstword $(subst _, ,$*)),$(lastword $(subst _, ,$*))) \
+	        > $(FORMAL_DIR)/$*.log 2>&1; then \
+	    echo pass > $(FORMAL_DIR)/$*.result; \
+	else \
+	    echo fail > $(FORMAL_DIR)/$*.result; \
+	fi
 
 # ----------------------------------------------------------------------------
 # Mutants
