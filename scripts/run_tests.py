@@ -16,7 +16,7 @@ import threading
 import time
 from pathlib import Path
 
-KEYS = {"seeds", "program", "model", "check", "param", "define", "random_init", "random_seeds", "timeout"}
+KEYS = {"seeds", "program", "model", "check", "param", "define", "hooks", "random_init", "random_seeds", "timeout"}
 REPEATED = {"param", "define"}
 BUILD_TIMEOUT = 1800
 MODEL_TIMEOUT = 600
@@ -44,6 +44,7 @@ class Test:
         self.check = None
         self.params = []
         self.defines = []
+        self.hooks = None
         self.random_init = None
         self.random_seeds = None
         self.timeout = None
@@ -353,6 +354,8 @@ class Runner:
         except (KeyError, ValueError) as error:
             self.report(test, seed, "error", 0.0, f"plusarg: {error}", None)
             return
+        if test.hooks:
+            plusargs = [f"+hooks={test.hooks}"] + plusargs
         if test.program:
             plusargs = [f"+itcm={images['itcm']}", f"+dtcm={images['dtcm']}"] + plusargs
         random_init = []

@@ -547,29 +547,83 @@ module tb #(
   // Test hooks
   // ==========================================================================
 
-  // A test adds host-side actions in a file of its own that defines the four
-  // tasks below, named with its quotes by the macro MBP_TB_HOOKS (for example
-  // MBP_TB_HOOKS="dma_hooks.svh") and found on the include path, which holds
-  // dv/tests/cases. hook_running runs beside the mailbox poll and must return
-  // once program_done is set.
-`ifdef MBP_TB_HOOKS
-  localparam bit HAS_HOOKS = 1'b1;
-  `include `MBP_TB_HOOKS
-`else
-  localparam bit HAS_HOOKS = 1'b0;
+  // A test adds host-side actions in a hook file of its own that defines the
+  // tasks hook_configure, hook_before_release, hook_running and
+  // hook_after_end. hook_running runs beside the mailbox poll and must
+  // return once program_done is set. The hook files of mbp_tb_hooks.svh, on
+  // the include path with dv/tests/cases, are all built in and +hooks=NAME
+  // picks one at run time, so one build serves every hook test.
+  //
+  // A file named with its quotes by the macro MBP_TB_HOOKS (for example
+  // MBP_TB_HOOKS="dma_hooks.svh") is built in too and runs when no +hooks is
+  // given. The gate-level testbench takes its hooks this way only, because
+  // the netlist lacks the internal signals that some hook files watch.
+  string hooks_name = "";
+  bit    has_hooks = 1'b0;
 
-  task automatic hook_configure();
+  task automatic unknown_hooks();
+    $fatal(1, "+hooks=%s names no hook file of mbp_tb_hooks.svh", hooks_name);
   endtask
 
-  task automatic hook_before_release();
-  endtask
-
-  task automatic hook_running();
-  endtask
-
-  task automatic hook_after_end();
-  endtask
+`ifndef MBP_GLS
+  `include "mbp_tb_hooks.svh"
 `endif
+
+`ifdef MBP_TB_HOOKS
+  if (1) begin : defined_hooks
+    `include `MBP_TB_HOOKS
+  end
+`endif
+
+  task automatic select_hooks();
+    void'($value$plusargs("hooks=%s", hooks_name));
+`ifdef MBP_GLS
+    if (hooks_name != "") unknown_hooks();
+`endif
+`ifdef MBP_TB_HOOKS
+    if (hooks_name != "") $fatal(1, "+hooks=%s given beside MBP_TB_HOOKS", hooks_name);
+    has_hooks = 1'b1;
+`else
+    has_hooks = hooks_name != "";
+`endif
+    if (hooks_name != "") $display("hooks: %s", hooks_name);
+  endtask
+
+  task automatic run_hook_configure();
+`ifndef MBP_GLS
+    if (hooks_name != "") listed_hook_configure();
+`endif
+`ifdef MBP_TB_HOOKS
+    defined_hooks.hook_configure();
+`endif
+  endtask
+
+  task automatic run_hook_before_release();
+`ifndef MBP_GLS
+    if (hooks_name != "") listed_hook_before_release();
+`endif
+`ifdef MBP_TB_HOOKS
+    defined_hooks.hook_before_release();
+`endif
+  endtask
+
+  task automatic run_hook_running();
+`ifndef MBP_GLS
+    if (hooks_name != "") listed_hook_running();
+`endif
+`ifdef MBP_TB_HOOKS
+    defined_hooks.hook_running();
+`endif
+  endtask
+
+  task automatic run_hook_after_end();
+`ifndef MBP_GLS
+    if (hooks_name != "") listed_hook_after_end();
+`endif
+`ifdef MBP_TB_HOOKS
+    defined_hooks.hook_after_end();
+`endif
+  endtask
 
   // ==========================================================================
   // Sequencer steps
@@ -727,27 +781,27 @@ module tb #(
 
     // Configure after time zero, so a hook overrides the plusargs of the models
     clkrst.hold_reset();
-    hook_configure();
+    select_hooks();
+    run_hook_configure();
     clkrst.wait_cycles(RESET_CYCLES - 1);
     clkrst.release_reset();
     check_identity();
     if (has_program) load_program();
-    hook_before_release();
+    run_hook_before_release();
 
+    // The hooks run beside the mailbox poll, or alone without a program
     if (has_program) begin
       start_antennas();
       release_core();
-      fork
-        wait_for_end();
-        hook_running();
-      join
-    end else if (HAS_HOOKS) begin
-      hook_running();
-    end else begin
+    end else if (!has_hooks) begin
       note_error("no +itcm program and no test hooks");
     end
+    fork
+      if (has_program) wait_for_end();
+      if (has_hooks) run_hook_running();
+    join
 
-    hook_after_end();
+    run_hook_after_end();
     check_system_memory();
     finish_test();
   end
