@@ -4,8 +4,8 @@
 # ============================================================================
 
 import argparse
-import concurrent.futures
 import hashlib
+import heapq
 import json
 import os
 import shlex
@@ -98,6 +98,9 @@ def read_tests(path):
             for param in test.params:
                 if "=" not in param:
                     raise ListError(f"{origin}: param needs NAME=VALUE, found '{param}'")
+            param_names = [param.split("=", 1)[0] for param in test.params]
+            if len(set(param_names)) != len(param_names):
+                raise ListError(f"{origin}: a parameter is given twice")
             if test.random_seeds is not None and not test.random_init:
                 raise ListError(f"{origin}: random_seeds needs random_init")
             if test.random_seeds is not None and test.seeds is None:
@@ -199,20 +202,96 @@ def tail(path):
 
 
 # ============================================================================
+# Scheduler
+# ============================================================================
+
+
+class Scheduler:
+    """Workers that take a waiting build first, up to a limit, then the run of best rank."""
+
+    def __init__(self, workers, build_limit):
+        self.workers = max(1, workers)
+        self.build_limit = max(1, build_limit)
+        self.condition = threading.Condition()
+        self.builds = []
+        self.runs = []
+        self.count = 0
+        self.pending = 0
+        self.building = 0
+        self.error = None
+
+    def add_build(self, weight, job):
+        """Queue a build; of the waiting builds the one of highest weight starts first."""
+        with self.condition:
+            self.count += 1
+            self.builds.append((weight, self.count, job))
+            self.pending += 1
+            self.condition.notify()
+
+    def add_run(self, rank, job):
+        with self.condition:
+            self.count += 1
+            heapq.heappush(self.runs, (rank, self.count, job))
+            self.pending += 1
+            self.condition.notify()
+
+    def take(self):
+        with self.condition:
+            while True:
+                if self.builds and self.building < self.build_limit:
+                    self.building += 1
+                    weight, count, job = max(self.builds, key=lambda build: (build[0](), -build[1]))
+                    self.builds.remove((weight, count, job))
+                    return job, True
+                if self.runs:
+                    return heapq.heappop(self.runs)[2], False
+                if self.pending == 0:
+                    return None, False
+                self.condition.wait()
+
+    def work(self):
+        while True:
+            job, is_build = self.take()
+            if job is None:
+                return
+            try:
+                job()
+            except BaseException as error:
+                with self.condition:
+                    self.error = self.error or error
+            finally:
+                with self.condition:
+                    self.pending -= 1
+                    self.building -= is_build
+                    self.condition.notify_all()
+
+    def run(self):
+        threads = [threading.Thread(target=self.work, daemon=True) for _ in range(self.workers)]
+        for thread in threads:
+            thread.start()
+        for thread in threads:
+            thread.join()
+        if self.error:
+            raise self.error
+
+
+# ============================================================================
 # Runner
 # ============================================================================
 
 
 class Runner:
-    def __init__(self, args, simulator, known):
+    def __init__(self, args, simulator, known, scheduler, history):
         self.root = args.root
         self.known = known
         self.build_dir = args.build_dir
         self.simulator = simulator
+        self.scheduler = scheduler
+        self.history = history
         self.default_seeds = args.seeds
         self.default_timeout = args.timeout
         self.builds = {}
-        self.build_locks = {}
+        self.waiting = {}
         self.lock = threading.Lock()
         self.results = []
 
@@ -251,39 +330,40 @@ class Runner:
         defines = [word for define in test.defines for word in expand(self.simulator.define, {"define": define}, {})]
         return params, defines
 
-    def build(self, test):
+    def build_key(self, test):
+        """Tests that differ only in the order of their parameters or defines share a build."""
+        return hashlib.sha1(repr((test.top, test.files, sorted(test.params), sorted(test.defines))).encode()).hexdigest()[:12]
+
+    def build(self, test, key):
         """Build the testbench once for each top, file list, parameter and define set."""
         params, defines = self.lists_for(test)
-        key = hashlib.sha1(repr((test.top, test.files, params, defines)).encode()).hexdigest()[:12]
+        folder = self.build_dir / "_build" / f"{test.top}-{key}"
+        folder.mkdir(parents=True, exist_ok=True)
+        scalars = {"files": test.files, "top": test.top, "build": str(folder), "root": str(self.root)}
+        lists = {"params": params, "defines": defines}
+        outcome = (folder, scalars, lists, None)
+        if self.simulator.build:
+            log = folder / "build.log"
+            start = time.monotonic()
+            code, reason = execute(expand(self.simulator.build, scalars, lists), self.root, log, BUILD_TIMEOUT)
+            with self.lock:
+                print(f"built {test.top} from {test.files} in {time.monotonic() - start:.1f} s", flush=True)
+            if code is None:
+                outcome = (folder, scalars, lists, ("timeout", f"build: {reason}", log))
+            elif code != 0:
+                outcome = (folder, scalars, lists, ("build-error", f"the build exited {code}", log))
+            elif self.simulator.tidy:
+                # Intermediate files of a build are removed, because a run
+                # of every build variant would otherwise fill a small disk
+                tidy_log = folder / "tidy.log"
+                code, reason = execute(expand(self.simulator.tidy, scalars, lists), self.root, tidy_log, BUILD_TIMEOUT)
+                if code != 0:
+                    outcome = (folder, scalars, lists, ("build-error", f"the tidy step exited {code}", tidy_log))
         with self.lock:
-            lock = self.build_locks.setdefault(key, threading.Lock())
-        with lock:
-            if key in self.builds:
-                return self.builds[key]
-            folder = self.build_dir / "_build" / f"{test.top}-{key}"
-            folder.mkdir(parents=True, exist_ok=True)
-            scalars = {"files": test.files, "top": test.top, "build": str(folder), "root": str(self.root)}
-            lists = {"params": params, "defines": defines}
-            outcome = (folder, scalars, lists, None)
-            if self.simulator.build:
-                log = folder / "build.log"
-                start = time.monotonic()
-                code, reason = execute(expand(self.simulator.build, scalars, lists), self.root, log, BUILD_TIMEOUT)
-                with self.lock:
-                    print(f"built {test.top} from {test.files} in {time.monotonic() - start:.1f} s", flush=True)
-                if code is None:
-                    outcome = (folder, scalars, lists, ("timeout", f"build: {reason}", log))
-                elif code != 0:
-                    outcome = (folder, scalars, lists, ("build-error", f"the build exited {code}", log))
-                elif self.simulator.tidy:
-                    # Intermediate files of a build are removed, because a run
-                    # of every build variant would otherwise fill a small disk
-                    tidy_log = folder / "tidy.log"
-                    code, reason = execute(expand(self.simulator.tidy, scalars, lists), self.root, tidy_log, BUILD_TIMEOUT)
-                    if code != 0:
-                        outcome = (folder, scalars, lists, ("build-error", f"the tidy step exited {code}", tidy_log))
             self.builds[key] = outcome
-            return outcome
+            waiting = self.waiting.pop(key)
+        for other in waiting:
+            self.part_done(other)
 
     def program(self, test, folder):
         cases = self.root / "dv" / "tests" / "cases"
@@ -304,32 +384,62 @@ class Runner:
         stem = folder / test.program
         return {"elf": f"{stem}.elf", "itcm": f"{stem}.itcm.hex", "dtcm": f"{stem}.dtcm.hex"}, None, None
 
-    def run_test(self, test):
+    def start(self, test, order):
+        """Queue the test's build, unless another test queued it, and its program."""
         folder = self.build_dir / test.name
         folder.mkdir(parents=True, exist_ok=True)
-        seeds = test.seeds or self.default_seeds
-        start = time.monotonic()
-
         if not (self.root / test.files).is_file():
             self.report(test, None, "error", 0.0, f"no file list {test.files}", None)
             return
+        test.order = order
+        test.started = time.monotonic()
+        test.images = {"elf": "", "itcm": "", "dtcm": ""}
+        test.problem = None
+        test.parts = 2
+        test.key = self.build_key(test)
+        with self.lock:
+            built = test.key in self.builds
+            first = not built and test.key not in self.waiting
+            if not built:
+                self.waiting.setdefault(test.key, []).append(test)
+        if first:
+            self.scheduler.add_build(lambda: self.weight(test.key), lambda: self.build(test, test.key))
+        if built:
+            self.part_done(test)
+        self.scheduler.add_run((0, order), lambda: self.prepare(test, folder))
 
-        images = {"elf": "", "itcm": "", "dtcm": ""}
+    def weight(self, key):
+        """Seeds that wait for a build, so the build of the most seeds starts first."""
+        with self.lock:
+            return sum(len(test.seeds or self.default_seeds) for test in self.waiting.get(key, []))
+
+    def prepare(self, test, folder):
         if test.program:
             built, problem, log = self.program(test, folder)
             if problem:
-                self.report(test, None, "error", time.monotonic() - start, problem, log)
-                return
-            images = built
+                test.problem = ("error", problem, log)
+            else:
+                test.images = built
+        self.part_done(test)
 
-        build_folder, scalars, lists, problem = self.build(test)
+    def part_done(self, test):
+        """Queue the seeds once the program and the build are both there."""
+        with self.lock:
+            test.parts -= 1
+            if test.parts:
+                return
+            build_folder, scalars, lists, problem = self.builds[test.key]
+        problem = test.problem or problem
         if problem:
             status, detail, log = problem
-            self.report(test, None, status, time.monotonic() - start, detail, log)
+            self.report(test, None, status, time.monotonic() - test.started, detail, log)
             return
-
-        for seed in seeds:
-            self.run_seed(test, seed, folder, build_folder, scalars, lists, images)
+        folder = self.build_dir / test.name
+        for seed in test.seeds or self.default_seeds:
+            rank = (1, -self.history.get((test.name, seed), 0.0), test.order, seed)
+            self.scheduler.add_run(
+                rank, lambda seed=seed: self.run_seed(test, seed, folder, build_folder, scalars, lists, test.images)
+            )
 
     @staticmethod
     def random_start(test, seed):
@@ -414,6 +524,15 @@ def seed_text(result):
     return "" if result["seed"] is None else f" seed {result['seed']}"
 
 
+def read_history(path):
+    """Seconds of each seed in the results of an earlier run, so the longest start first."""
+    try:
+        results = json.loads(path.read_text(encoding="utf-8")) if path else []
+        return {(result["test"], result["seed"]): float(result["seconds"]) for result in results}
+    except (OSError, ValueError, KeyError, TypeError):
+        return {}
+
+
 def prune(folder):
     """Delete every file but the logs under a build folder."""
     for path in sorted(folder.rglob("*"), reverse=True):
@@ -431,7 +550,8 @@ def main():
     parser.add_argument("--build-dir", required=True, type=Path)
     parser.add_argument("--root", type=Path, default=Path.cwd())
     parser.add_argument("--only", default="", help="comma-separated test names")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=2, help="builds and runs at a time")
+    parser.add_argument("--build-jobs", type=int, default=0, help="builds at a time (default: a quarter of --jobs)")
     parser.add_argument("--seeds", default="1", help="seeds of tests that name none")
     parser.add_argument("--timeout", type=float, default=600.0, help="seconds a run")
     parser.add_argument("--results", type=Path, default=None, help="JSON file of the results")
@@ -464,11 +584,19 @@ def main():
             print(f"run_tests: known issue {name} names no listed test")
 
     args.build_dir.mkdir(parents=True, exist_ok=True)
-    runner = Runner(args, simulator, known)
-    print(f"run_tests: {len(tests)} tests, {args.jobs} at a time, build folder {args.build_dir}", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for future in [pool.submit(runner.run_test, test) for test in tests]:
-            future.result()
+    history = read_history(args.results)
+    # A build runs several compiler processes of its own
+    build_jobs = args.build_jobs or max(1, args.jobs // 4)
+    scheduler = Scheduler(args.jobs, build_jobs)
+    runner = Runner(args, simulator, known, scheduler, history)
+    print(
+        f"run_tests: {len(tests)} tests, {args.jobs} at a time with up to {build_jobs} builds, "
+        f"build folder {args.build_dir}",
+        flush=True,
+    )
+    for order, test in enumerate(tests):
+        runner.start(test, order)
+    scheduler.run()
 
     if args.prune_builds:
         prune(args.build_dir / "_build")
