@@ -40,9 +40,10 @@ SIM_PARAM       := -G{name}={value}
 SIM_DEFINE      := +define+{define}
 SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
 
-# Coverage simulator
+# Coverage simulator. The model's code is compiled without optimization,
+# for the reason given in README.rst.
 COVSIM_BUILD       := verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-                          --x-assign unique --x-initial unique -j 4 \
+                          --x-assign unique --x-initial unique -j 4 -MAKEFLAGS OPT_FAST=-O0 \
                           -f {files} --top-module {top} {params} {defines} -Mdir {build}/obj -o sim
 COVSIM_RUN         := {build}/obj/sim +verilator+seed+{seed} {random_init} {plusargs}
 COVSIM_PARAM       := -G{name}={value}
