@@ -551,7 +551,7 @@ def main():
     parser.add_argument("--root", type=Path, default=Path.cwd())
     parser.add_argument("--only", default="", help="comma-separated test names")
     parser.add_argument("--jobs", type=int, default=2, help="builds and runs at a time")
-    parser.add_argument("--build-jobs", type=int, default=0, help="builds at a time (default: a quarter of --jobs)")
+    parser.add_argument("--build-jobs", type=int, default=0, help="builds at a time (default: a quarter of --jobs, rounded)")
     parser.add_argument("--seeds", default="1", help="seeds of tests that name none")
     parser.add_argument("--timeout", type=float, default=600.0, help="seconds a run")
     parser.add_argument("--results", type=Path, default=None, help="JSON file of the results")
@@ -586,7 +586,7 @@ def main():
     args.build_dir.mkdir(parents=True, exist_ok=True)
     history = read_history(args.results)
     # A build runs several compiler processes of its own
-    build_jobs = args.build_jobs or max(1, args.jobs // 4)
+    build_jobs = args.build_jobs or max(1, (args.jobs + 2) // 4)
     scheduler = Scheduler(args.jobs, build_jobs)
     runner = Runner(args, simulator, known, scheduler, history)
     print(
