@@ -63,8 +63,9 @@ is not hit, and ``COVERAGE_GATE=1`` fails the run on such a point.
 
 Each point is one expression or a short sequence on the ports of a unit
 and the internal signals named in its bind file. The following table lists
-the points, the event that each one shows and the tests that hit it in the
-run given under Results.
+the points, the event that each one shows and the tests that hit it in a
+run on commit ``a57205b``. The run given under Results hit every point
+again, and its lists of tests were not copied into the table.
 
 .. list-table::
    :header-rows: 1
@@ -166,13 +167,19 @@ Results
 =======
 
 The figures below were measured by ``make coverage COVERAGE_GATE=1`` in a
-run of ``.ci/run`` on a clean clone of commit ``a57205b``, with eight test
-jobs. All 232 seeds passed and were counted, all 28 cover points were hit
-and the gate was met. The whole run of ``.ci/run`` took 62 minutes on a
-machine that was running synthesis and layout beside it (31 minutes for
-an earlier commit on an idle one). Most of the
-coverage step goes into the testbench builds, because every parameter and
-hook variant of the top-level testbench is a build of its own.
+run of ``.ci/run`` on a clean clone of commit ``b8ee1cd``, with six test
+jobs. All 232 seeds of the test list ran, as in ``make test``, and all
+passed and were counted. All 28 cover points were hit and the gate was
+met.
+
+The top-level testbench is built once for each of its five parameter sets,
+with every hook file built in, and each unit testbench once. In that run
+the coverage stage took 28 minutes, and the whole of ``.ci/run`` took 29
+minutes, because the other stages ran beside coverage. Other simulations,
+synthesis and layout ran on the machine at the same time, with a load
+average of 38 at the start and 15 at the end. Each build of the top-level
+testbench took three and a half to eight minutes in that run, and every
+top-level seed runs its reference model again, as in ``make test``.
 
 The following table gives the figures per unit after the exclusions.
 
@@ -229,22 +236,29 @@ The following table gives the figures per unit after the exclusions.
      - 194 / 194 (100.0%)
      - 0
    * - vseq
-     - 422 / 422 (100.0%)
-     - 518 / 518 (100.0%)
+     - 421 / 422 (99.8%)
+     - 517 / 518 (99.8%)
      - 0
    * - xbar
      - 184 / 184 (100.0%)
      - 220 / 226 (97.3%)
      - 0
    * - Total
-     - 4,076 / 4,083 (99.8%)
-     - 4,578 / 4,601 (99.5%)
+     - 4,075 / 4,083 (99.8%)
+     - 4,577 / 4,601 (99.5%)
      - 27
 
 The largest holes are the saturation at the positive limit of the front
 end's rounding (``mbp_dfe_fir.sv``), a 40-bit accumulator overflow flag
 branch of one MAC lane, the default arm of the twiddle ROM and a default
 arm in ``mbp_evt.sv``. They are reported in ``build/coverage/holes.txt``.
+
+The empty default arm of the configuration decode in ``mbp_vseq.sv`` was
+hit in the run on commit ``a57205b`` and is not hit in this one. The
+earlier hit most likely came from random start values, which the coverage
+simulator draws from its seed and the testbench's set of variables, and
+that set changed when the hook files were built in. This was not
+confirmed.
 
 Exclusions
 ==========

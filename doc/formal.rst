@@ -10,8 +10,9 @@ sequencer, the job start of the trigger unit and the buffer writes of a
 front-end channel. Each is proved with SymbiYosys on the RTL as it is
 built, at full size, because none of these units has a size parameter (8
 banks, 9 ports, a queue of 4 entries, 16 triggers, and FIFOs of 4 and 8
-entries). ``make formal`` runs every proof file in ``dv/formal`` and fails
-when a proof or a reachability check fails.
+entries). ``make formal`` runs every proof file in ``dv/formal``, with its
+tasks side by side (``TEST_JOBS`` at a time), and fails when a proof or a
+reachability check fails or leaves no result.
 
 Proof set-up
 ============

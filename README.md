@@ -118,9 +118,17 @@ point coverage, `make model` runs the ownership models, `make synth`
 and `make pnr` run synthesis and the layout flow, `make lec` checks a
 routed unit against its RTL by equivalence, and `make gls` runs top-level
 tests on the synthesized netlist from unknown state. `.ci/run` installs what
-the flow needs and runs `make lint test elab mutants formal coverage` with
-the coverage gate on. The tools that run each step, and their versions,
-are listed in [tools/README.rst](tools/README.rst).
+the flow needs, starts `make coverage` with the coverage gate on and runs
+`make lint test elab mutants formal` in turn beside it, and prints the time
+of each stage. The tools that run each step, and their versions, are listed
+in [tools/README.rst](tools/README.rst).
+
+The test runner builds each testbench once for every top, file list,
+parameter set and define set, and runs builds, programs and seeds as
+separate jobs, `TEST_JOBS` at a time (the number of cores by default). The
+hook files of the top-level testbench are all built in and chosen at run
+time, so each simulator builds that testbench once for each of its five
+parameter sets.
 
 Scalar programs are compared with Spike through a second link of each
 program at 0x8000_0000, and the random programs, whose data depends on the
@@ -144,6 +152,7 @@ the target that measured it.
 | Formal proofs (crossbar ownership and commands, queue order, job starts, front-end store path) | all proved unbounded | `make formal` |
 | Ownership models | no error, 551,808 and 12,808 states (models unchanged since their run) | `make model` |
 | Line and branch coverage of the RTL, test plan cover points | 99.8% of lines, 99.5% of branches (target 90%), 28 of 28 cover points hit | `make coverage` |
+| Full CI run | 29 minutes on the 8-core machine with six test jobs (commit b8ee1cd, every stage passed, coverage 28 minutes beside the other stages), while other simulations, synthesis and layout ran beside it | `.ci/run` |
 | Worst slack at 2.713 ns, netlist timing | default build +189.3 ps (`mbp_ctl`), minimal build +48.7 ps (`mbp_vseq` of the ALU cluster), every unit met | `make synth` |
 | Layout at the slow and fast corners, eight units | all routed with no router violation, equivalent to their RTL. Controller setup +44.9 ps, hold +31.5 ps. Figures of each unit in doc/implementation.rst | `make pnr`, `make lec` |
 | Synthesized netlist from unknown state | nine top-level tests pass, every output known after reset | `make gls` |
