@@ -558,8 +558,8 @@ module tb #(
   // MBP_TB_HOOKS="dma_hooks.svh") is built in too and runs when no +hooks is
   // given. The gate-level testbench takes its hooks this way only, because
   // the netlist lacks the internal signals that some hook files watch.
-  string hooks_name = "";
-  bit    has_hooks = 1'b0;
+  string                  hooks_name = "";
+  bit                     has_hooks = 1'b0;
 
   task automatic unknown_hooks();
     $fatal(1, "+hooks=%s names no hook file of mbp_tb_hooks.svh", hooks_name);
