@@ -89,7 +89,7 @@ LEC_DIR     = $(PNR_DIR)/lec
 
 include $(ROOT)/tools/tools.mk
 
-.PHONY: all lint elab test test-sim test-verilator coverage model mutants mutants-draw synth gls pnr lec versions clean \
+.PHONY: all lint elab test test-sim test-verilator model-test coverage model mutants mutants-draw synth gls pnr lec versions clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -123,10 +123,14 @@ $(addprefix elab-,$(BUILDS)): elab-%:
 # ----------------------------------------------------------------------------
 
 ifeq ($(VERILATOR),1)
-test: test-verilator
+test: test-verilator model-test
 else
-test: test-sim
+test: test-sim model-test
 endif
+
+# Self-tests of the reference model and the comparison scripts
+model-test:
+	cd $(ROOT)/dv/model && $(PYTHON) -m unittest discover --start-directory tests
 
 RUN_TESTS = cd $(ROOT) && $(PYTHON) scripts/run_tests.py --list $(TEST_LIST) --known $(TEST_KNOWN) \
                 --build-dir $(BUILD_DIR)/$@ --seeds "$(TEST_SEEDS)" --jobs $(TEST_JOBS) --only "$(TESTS)" \
