@@ -45,6 +45,13 @@ export PLACE_DENSITY     = 0.60
 # not fit the default of every second track at this utilization.
 export PLACE_PINS_ARGS   = -min_distance 1 -min_distance_in_tracks
 
+# Slew and capacitance are repaired with margin, because the estimates of
+# global route fall short of the routed wires of the whole block. Its first
+# layout left 203 pins over the slew limit after detailed route, the worst
+# at 513 ps against 320 ps.
+export SLEW_MARGIN       = 30
+export CAP_MARGIN        = 20
+
 # ----------------------------------------------------------------------------
 # Hooks
 # ----------------------------------------------------------------------------

@@ -7,7 +7,7 @@
 # the design is repaired once more and the changed nets are routed again.
 estimate_parasitics -global_routing
 global_route -start_incremental
-repair_design -verbose
+repair_design -verbose -slew_margin $::env(SLEW_MARGIN) -cap_margin $::env(CAP_MARGIN)
 detailed_placement
 global_route -end_incremental
 estimate_parasitics -global_routing
