@@ -136,6 +136,64 @@ next cycle, which is the cycle of its retire and its push into the
 eight-entry result FIFO. Dumps sum the four lanes in carry-save form, then
 shift, round and saturate one result.
 
+MAC cluster radix-4 butterflies
+-------------------------------
+
+BFLY4 is split between the sequencer and the datapath at the step record.
+The sequencer issues the operation's L read steps like those of any
+element operation, and the datapath alone knows that a pair of steps
+carries two butterflies. The sequencer sends no element group for the
+second butterfly of the last pair.
+
+The sequencer fills the step record of BFLY4 step g in its decision cycle t
+= s + g. The step is presented at the ports in t+1, and its data reaches the
+ports in t+4, where the load path takes it into its registers. The table
+below gives the fields that the datapath uses.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Field
+     - BFLY4 content
+   * - ``op``
+     - ``MAC_BFLY4``, 6 (``mac_op_e`` in ``mbp_pkg``)
+   * - ``operand``
+     - The operand word. Bits 3:0 hold the stage s
+   * - ``bfly_base``
+     - n0, operand bits 24:16
+   * - ``index``
+     - g, the step number, which is also the index n of the butterfly whose results the step's group stores. The pair phase is index bit 0 (0 for x0 and x2, 1 for x1 and x3). The step's elements are 2g and 2g+1 of A and B
+   * - ``conj``
+     - CONJ, modifier bit 0
+   * - ``count``
+     - 2
+   * - ``first``, ``last``
+     - g = 0 and g = L - 1
+   * - ``store``, ``use_b``
+     - 1
+   * - ``bank_s``, ``desc_s``, ``pc``
+     - The S stream and the operation's PC, as for every element operation
+
+The datapath computes k of butterfly g from the record in cycle t and hands
+W(k), W(2k) and W(3k) to the load path in t+5. The load path, which belongs
+to the datapath side for BFLY4, holds the x0 and x2 of a pair for two cycles
+and the x1 and x3 of the pair's second butterfly for one. Butterfly n is in
+the lane operand registers in s + 6 + n. For an even n that is the cycle
+after the data of step n+1 reaches the ports, and for an odd n the second
+cycle after the data of step n. The products, their sums, the first and the
+second additions of the 4-point DFT and the rounding then take one cycle
+each, and the load path's store register presents the four results of
+butterfly n at the S port in s + 11 + n, with a count of 4 and the open flag
+on butterfly 0.
+
+For the sequencer the BFLY4 depth is therefore 11 cycles from the decision
+cycle of step n to the S step of butterfly n, against 9 for the other
+element operations, and the retire is 12 cycles after the decision of the
+last step. Its last element group is counted in s + L + 1 toward the start
+of any operation other than BFLY4. A paired stream is ``AMODE_PAIRED``, 3,
+in ``amode_e``, with log2 J in the span field.
+
 Code generator
 ==============
 

@@ -112,7 +112,7 @@ effect.
      - The code generator is absent. ALU instructions whose code source is not the instruction trap as illegal, and the CGEN page reads as zero
    * - ``HAS_BUTTERFLY``
      - 1
-     - The butterfly mode and twiddle ROM of the MAC cluster are absent, and ``MAC_BFLY`` traps as illegal
+     - The butterfly modes and twiddle ROM of the MAC cluster are absent, and ``MAC_BFLY`` and ``MAC_BFLY4`` trap as illegal
 
 A page removed by a build option answers OKAY and reads zero at every
 offset, including offsets that name no register. The pages of the core
@@ -1233,6 +1233,9 @@ conjugates B, and CLR in bit 1. Bits 4:2 must be 0.
    * - 5
      - COPY
      - S[n] = A[n]. With a bit-reversed A stream this is the FFT reorder pass
+   * - 6
+     - BFLY4
+     - Butterfly n of one radix-4 decimation-in-time stage: S[4n] to S[4n+3] from two elements each of paired A and B streams (section `Radix-4 butterflies`_)
 
 Configuration registers
 -----------------------
@@ -1252,10 +1255,10 @@ illegal.
      - Fields
    * - 0, 2, 4
      - ``DESC_A0``, ``DESC_B0``, ``DESC_S0``
-     - Bits 11:0 start offset, bits 14:12 bank, bits 17:16 mode (LINEAR 0, CIRC 1, BITREV 2), bits 29:18 stride (two's complement, -2048 to 2047)
+     - Bits 11:0 start offset, bits 14:12 bank, bits 17:16 mode (LINEAR 0, CIRC 1, BITREV 2, PAIRED 3), bits 29:18 stride (two's complement, -2048 to 2047)
    * - 1, 3, 5
      - ``DESC_A1``, ``DESC_B1``, ``DESC_S1``
-     - Bits 11:0 circular base, bits 28:16 circular length in samples (CIRC), or bits 19:16 log2 span (BITREV, 1 to 12)
+     - Bits 11:0 circular base, bits 28:16 circular length in samples (CIRC), bits 19:16 log2 span (BITREV, 1 to 12), or bits 19:16 log2 J (PAIRED, 2 to 11)
    * - 6
      - ``POST``
      - Bits 12:0 dump period P (0 for no dump, up to 4096), bits 20:16 dump shift (0 to 31)
@@ -1276,15 +1279,15 @@ following is an illegal-instruction trap:
 
 * funct3 other than 000 and 001, or a nonzero rd or rs2 field of a
   configuration write, or a configuration index not listed;
-* an operation number that the cluster does not have, or ``MAC_BFLY`` in a
-  build without the butterfly;
+* an operation number that the cluster does not have, or ``MAC_BFLY`` or
+  ``MAC_BFLY4`` in a build without the butterfly;
 * for an operation, a length L outside 2 to 4096 (the full 32-bit rs1 value
   is compared);
 * an ALU load mode not listed for the operation, a code source other than
   INSTR for an operation other than CORR and DESCR, or a code source other
   than INSTR in a build without the code generator;
 * a MAC product shift above 4 for CMAC and MAG2, or nonzero MAC modifier
-  bits 4:2;
+  bits 4:2 (BFLY4 included);
 * a cluster that is absent from the build, or whose ``VSEQ_STATUS.FAULT``
   is set.
 
@@ -1311,10 +1314,22 @@ offset, s the stride, c the circular base and len the circular length.
    * - BITREV
      - (o + rev(n mod 2^span) + (n - n mod 2^span)) mod 4096, where rev reverses the low span bits
      - Stride ignored
+   * - PAIRED
+     - (o + 2 floor(n / 4) + J (floor(n / 2) mod 2) + (n mod 2)) mod 4096
+     - J = 2^j with j from 2 to 11. Stride ignored. Only BFLY4 A and B streams
+
+A paired stream reads runs of two consecutive samples that alternate
+between offset o and offset o + J: elements 0 to 7 are at o, o+1, o+J,
+o+J+1, o+2, o+3, o+J+2 and o+J+3. Its offsets wrap modulo 4096 like those
+of a LINEAR stream, so a run may end at 4095 and continue at 0. The two
+samples of a run are consecutive offsets, which lie in different
+sub-blocks, so a step of two elements never meets itself at a sub-block.
 
 A descriptor that breaks its rules, a reserved mode, or two streams of one
 instruction on one bank is a configuration error that faults the cluster
-at the instruction's start.
+at the instruction's start. Only the streams that an operation uses are
+checked. A PAIRED stream used by any operation other than BFLY4 (ALU
+operations included) is a configuration error.
 
 Load modes
 ----------
@@ -1353,11 +1368,11 @@ n-7+k is negative.
 Element rate
 ------------
 
-The element rate of an operation is fixed at its start. Each stream allows
-a rate from its descriptor: 4 elements per cycle for an odd stride, 2 for a
-stride of 2 modulo 4, and 1 for a stride of 0 modulo 4 and for BITREV. BCAST
-allows 1. The rate is the largest of 4, 2, 1, 1/2, 1/4, 1/8 and 1/16
-elements per cycle that all of these hold for:
+The element rate of an operation is fixed at its start. Each stream allows a
+rate from its descriptor: 4 elements per cycle for an odd stride, 2 for a
+stride of 2 modulo 4 and for PAIRED, and 1 for a stride of 0 modulo 4 and
+for BITREV. BCAST allows 1. The rate is the largest of 4, 2, 1, 1/2, 1/4,
+1/8 and 1/16 elements per cycle that all of these hold for:
 
 * every stream of the operation allows it (A, B and S of element
   operations, and only the read streams of CORR, CMAC, MAG2 and SEARCH,
@@ -1368,9 +1383,24 @@ elements per cycle that all of these hold for:
 * for CMAC and MAG2 with a dump period P > 0, the elements per step divide
   P, and rate / P <= c.
 
-BFLY is the exception to these rules. It runs at 2 butterflies per cycle,
-and it needs A and B streams that allow at least 2 elements per cycle and an
-S stream that allows 4. Any other combination is a configuration error.
+BFLY and BFLY4 are the exceptions to these rules. BFLY runs at 2
+butterflies per cycle, and it needs A and B streams that allow at least 2
+elements per cycle and an S stream that allows 4. Any other combination is
+a configuration error.
+
+BFLY4 runs at 1 butterfly per cycle. Its length L is the number of
+butterflies, and it issues L steps of 2 elements at A and B, so each of
+them reads 2L elements. The configuration errors of a BFLY4 are listed
+below. Each one faults the cluster at the start with cause CONFIG:
+
+* an A or B stream that is not PAIRED;
+* A and B streams with different J;
+* a PAIRED stream whose log2 J is outside 2 to 11;
+* an S stream that does not allow 4 elements per cycle (PAIRED included);
+* an odd L;
+* a stage s above 8;
+* the configuration errors of every operation: a descriptor that breaks its
+  rules, two streams on one bank, and a dump period above 4096.
 
 A rate of 4, 2 or 1 issues one step of 4, 2 or 1 elements per cycle. A
 rate of 1/2, 1/4, 1/8 or 1/16 issues one step of 1 element every 2, 4, 8 or
@@ -1438,13 +1468,24 @@ in the first cycle it is there and frees its entry. An operation at the
 head starts in the first cycle s that meets all of the following rules:
 
 #. s is after the cycle in which the previous operation of the cluster
-   presented its last read step;
+   presented its last read step. When the previous operation is a BFLY4 and
+   the new one is not, its last element group counts in the cycle after its
+   last read step, so s is at least two cycles after that step;
 #. every bank read by the operation has no access of an earlier operation
    presented at or after s+1;
 #. the operation's S bank has no access of an earlier operation presented
    at or after its first store cycle;
 #. the S port has no store of an earlier operation presented at or after
-   the operation's first store cycle.
+   the operation's first store cycle;
+#. the operation's retire cycle is not earlier than the retire cycle of any
+   earlier BFLY4 of the cluster that has not retired.
+
+Rule 5 keeps retires in program order behind a BFLY4, whose results come
+two cycles later than those of the other MAC operations. An operation held
+by it starts in the first cycle in which its own retire cycle is at or
+after the BFLY4's. A BFLY4 followed by a BFLY4 needs no gap, because the
+first step of a BFLY4 forms no butterfly. Every rule uses each operation's
+own cycles from the pipeline tables below.
 
 The accumulator rule of the architecture (no accumulator still being
 updated) follows from rule 1, because every operation updates its
@@ -1512,6 +1553,34 @@ and saturation. The table below gives its cycles.
    * - Dump result after step g presented at the S port
      - s + 11 + g k
 
+BFLY4 has its own depth. Its step g carries elements 2g and 2g+1 of A and
+B, and the butterflies of a pair are formed one after the other in the
+cycles after the pair's second step arrives. A fifth stage, after the
+products and their sums, forms the first additions of the 4-point DFT, and
+the rounding stage follows the second additions. The table below gives
+its cycles for an operation of L butterflies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Cycle
+   * - Read step g presented at the A and B ports (g = 0 to L-1)
+     - s + 1 + g
+   * - Read data of step g at the port
+     - s + 4 + g
+   * - Results of butterfly n presented at the S port (n = 0 to L-1)
+     - s + 11 + n
+   * - Last element group, for rule 1 of `Queue and start`_ when the next operation is not a BFLY4
+     - s + L + 1
+   * - Retire (last results enter their bank)
+     - s + L + 11
+
+The BFLY4 depth is therefore 10 cycles from read step n to the store of
+butterfly n, against 8 cycles from a read step to its results for the other
+MAC operations.
+
 A SEARCH retires in the cycle of its last running maximum update and
 pushes its maximum and index into the result FIFO in that cycle. Every other
 MAC operation retires by the rule of the ALU cluster.
@@ -1547,7 +1616,7 @@ half to even), and sat16 saturates each part to -32768 to 32767.
 The accumulators saturate to -2^39 to 2^39 - 1 per part, and a saturating
 update sets bit j of ``VSEQ_ACC_OVF`` for lane j. CLR clears all four
 accumulators in cycle s + 7, so that the first update of the operation adds
-to zero. CLR has no effect on CMUL, SEARCH, BFLY and COPY.
+to zero. CLR has no effect on CMUL, SEARCH, BFLY, COPY and BFLY4.
 
 A MAC dump at the end of a period sums the four lane accumulators (42 bits
 per part), shifts the sum right by the ``POST`` shift with convergent
@@ -1599,6 +1668,98 @@ output bank, storing into one bank with stride 2 from offsets 0 and 1. A
 1024-point transform therefore takes 10 x 256 stage cycles and 1024 reorder
 cycles, plus the pipeline fill of each operation.
 
+Radix-4 butterflies
+-------------------
+
+BFLY4 computes butterfly n of a radix-4 decimation-in-time stage, which
+does the work of the radix-2 stages s and s+1 of the scheme above. The
+operand holds the stage s in bits 3:0 (0 to 8) and the index n0 of the
+operation's first butterfly in bits 24:16. With j = floor(n / 2) and
+r = n mod 2, butterfly n takes
+
+* x0 = A[4j + r], x1 = A[4j + 2 + r], x2 = B[4j + r] and x3 = B[4j + 2 + r],
+  so a step brings x0 and x2 of both butterflies of a pair, and the next
+  step their x1 and x3;
+* the twiddle index k = rev_s((n0 + n) mod 2^s) x 2^(8-s), where rev_s
+  reverses the low s bits (rev_0 of anything is 0), so k is below 256;
+* the twiddles W(k), W(2k) and W(3k) by the rule of `Butterflies`_, with
+  the index up to 767 on the same 1024-point circle. With CONJ set, each
+  twiddle is conjugated exactly.
+
+The products t1 = x1 x W(k), t2 = x2 x W(2k) and t3 = x3 x W(3k) are exact
+(33 bits per part), and a = 2^15 x0. The 4-point DFT is formed exactly in
+two rounds of additions
+
+* u0 = a + t2, u1 = a - t2, v0 = t1 + t3 and v1 = t1 - t3 (34 bits per
+  part);
+* X0 = u0 + v0, X2 = u0 - v0, X1 = u1 - i v1 and X3 = u1 + i v1 (34 bits
+  per part, no overflow is possible), where i x (I, Q) = (-Q, I) exactly.
+  With CONJ set, X1 = u1 + i v1 and X3 = u1 - i v1.
+
+Each part of X0 to X3 is then scaled by one quarter with a single rounding,
+sat16(rnd(X / 2^17)), where rnd is convergent rounding (round half to
+even). Nothing is rounded or saturated before that point. The results are
+stored in the order S[4n] = X0, S[4n+1] = X2, S[4n+2] = X1 and
+S[4n+3] = X3, which puts every sample where the two radix-2 stages would
+put it. BFLY and BFLY4 stages therefore mix freely within one transform,
+and the reorder of `Butterflies`_ applies to any mix.
+
+A transform of N = 2^m points (m from 4 to 10) keeps the constant geometry
+and natural-order input of the radix-2 scheme. The first half of the input
+is in one bank and the second half in another. A BFLY4 stage s is two
+operations of N/8 butterflies. The first (n0 = 0) writes y[0] to y[N/2 - 1]
+into one bank and the second (n0 = N/8) writes the rest into another bank.
+Each reads its A bank with a PAIRED stream of J = N/4 at the offset of x[n0]
+and its B bank with a PAIRED stream of J = N/4 at the offset of
+x[N/2 + n0], and stores with a unit-stride S stream. When m is even, the
+transform runs BFLY4 stages 0, 2, ..., m - 2. When m is odd, it is a
+mixed-radix transform, and its radix-2 stage comes first: BFLY stage 0 (two
+operations of N/4 butterflies), then BFLY4 stages 1, 3, ..., m - 2. The
+reorder follows as for a radix-2 transform. The table below gives the
+stages of each size.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 40 24 24
+
+   * - N
+     - Stages in order
+     - Butterflies per operation
+     - Stage cycles
+   * - 16
+     - BFLY4 0, BFLY4 2
+     - 2
+     - 2 x 4
+   * - 32
+     - BFLY 0, BFLY4 1, BFLY4 3
+     - 8 (BFLY), 4 (BFLY4)
+     - 8 + 2 x 8
+   * - 64
+     - BFLY4 0, 2, 4
+     - 8
+     - 3 x 16
+   * - 128
+     - BFLY 0, BFLY4 1, 3, 5
+     - 32 (BFLY), 16 (BFLY4)
+     - 32 + 3 x 32
+   * - 256
+     - BFLY4 0, 2, 4, 6
+     - 32
+     - 4 x 64
+   * - 512
+     - BFLY 0, BFLY4 1, 3, 5, 7
+     - 128 (BFLY), 64 (BFLY4)
+     - 128 + 4 x 128
+   * - 1024
+     - BFLY4 0, 2, 4, 6, 8
+     - 128
+     - 5 x 256
+
+The stage cycles count both operations of each stage and exclude the
+pipeline fill. A 1024-point transform therefore takes 5 x 256 stage cycles
+and 1024 reorder cycles. With CONJ set on every BFLY4 and BFLY, the same
+sequence gives the inverse transform, scaled by 1/N like the forward one.
+
 Result FIFO
 -----------
 
@@ -1641,6 +1802,12 @@ operation's start cycle, which is then F. A fault works as follows:
 * ``VSEQ_STATUS.FAULT`` and the controller's faulted check see the fault
   from F+1, and ALU_FAULT or MAC_FAULT is raised in F+1.
 
+A BFLY4 follows these rules with its own cycles. A fault in F stores none
+of its butterflies whose results would be presented after F, and the BFLY4
+retires only when s + L + 11 is at or before F+1. An operation held at
+start by rule 5 of `Queue and start`_ has not started, so a fault empties it
+with the queue.
+
 ``VSEQ_CTRL.CLEAR`` clears the fault. ``VSEQ_STATUS.BUSY`` means an
 operation is queued, or started and not yet retired.
 
@@ -1663,6 +1830,12 @@ and has no effect on operations other than CORR. A dump period above 4096,
 or P = 0 with BCAST, is a configuration error. Context chips are taken in
 the step's presentation cycle, chip i for element i and chip 0 in BCAST.
 Two retires in one cycle are reported store side first.
+
+A BFLY4 step always carries 2 elements at A and B, because L is even. The
+S step of butterfly n carries its 4 results in ``wdata[0]`` to ``wdata[3]``
+in the order X0, X2, X1, X3. The S stream is opened by the S step of
+butterfly 0, and the S bank and S port are in use from s + 11 to s + L + 10
+for the start rules.
 
 Sample memory and crossbar
 ==========================
@@ -1728,14 +1901,16 @@ command or register access.
   takes the bank if its owner holds it. Every other port is refused.
 * A step without a descriptor continues the stream last opened on its bank
   by any port. After a hard reset each bank's generator starts at LINEAR,
-  offset 0, stride 0. A BITREV step carries exactly 1 element.
+  offset 0, stride 0. A BITREV step carries exactly 1 element, and a PAIRED
+  step 1 or 2 elements.
 * A refused step leaves its bank's generator as it was. When the first step
   of a stream is refused, the stream is not opened, so the operation's later
   steps up to the fault cycle continue the stream that the bank last opened,
   and a refused later step shifts the steps after it by its element count.
-  A step that would then put two of its elements into one sub-block, or
-  more than one element into a BITREV stream, is refused as well, makes no
-  access and leaves the generator unchanged.
+  A step that would then put two of its elements into one sub-block, more
+  than one element into a BITREV stream, or more than two elements into a
+  PAIRED stream, is refused as well, makes no access and leaves the
+  generator unchanged.
 * Read data lanes at and above the step's count are zero.
 * A write to ``XBAR_RD_COUNT`` or ``XBAR_WR_COUNT`` in cycle m sets the
   count, and samples of steps accepted in m are not counted. A read in m
