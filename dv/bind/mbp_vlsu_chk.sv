@@ -56,6 +56,7 @@ module mbp_vlsu_chk
   // ==========================================================================
   function automatic int unsigned allowed(input stream_desc_t desc);
     if (desc.mode == AMODE_BITREV) return 1;
+    if (desc.mode == AMODE_PAIRED) return 2;
     if (desc.stride[0]) return 4;
     if (desc.stride[1]) return 2;
     return 1;

@@ -36,6 +36,7 @@ bind mbp_mem_bank mbp_mem_chk u_mem_chk (
     .write_i (write_i),
     .desc_i  (desc_i),
     .count_i (count_i),
+    .offset_i(offset),
     .mode_q  (u_agen.mode_q),
     .hit     (hit),
     .sub_ce  (sub_ce),
@@ -62,5 +63,9 @@ bind mbp_mem_agen mbp_agen_cover u_agen_cover (
     .circular_i  (mode_q == mbp_pkg::AMODE_CIRC),
     .falling_i   (falling_q),
     .first_i     (offset_o[0]),
-    .last_first_i(window_q[0])
+    .last_first_i(window_q[0]),
+    .paired_i    (open_i ? desc_i.mode == mbp_pkg::AMODE_PAIRED : mode_q == mbp_pkg::AMODE_PAIRED),
+    .jump_i      (desc_i.span),
+    .count_i     (count_i),
+    .run_i       (offset_o[1:0])
 );

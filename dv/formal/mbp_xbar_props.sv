@@ -220,7 +220,9 @@ module mbp_xbar_props
         used[lane] = 1'b1;
       end
     end
-    return (mode == AMODE_BITREV) ? count <= 3'd1 : !clash;
+    if (mode == AMODE_BITREV) return count <= 3'd1;
+    if (mode == AMODE_PAIRED) return count <= 3'd2;
+    return !clash;
   endfunction
 
   // The lowest-numbered entering port takes the bank. ALU and MAC steps

@@ -56,6 +56,18 @@ module mbp_mem_agen
     return OFFSET_W'((wide & ~low_mask) | ((reversed >> (5'(REV_W) - 5'(span))) & low_mask));
   endfunction
 
+  // Offset of element index of a paired stream. Runs of two samples take
+  // turns at o and o + J, so index bit 1 picks the run and the other bits
+  // count samples within the runs.
+  function automatic offset_t paired_at(input offset_t origin, input logic [VLEN_W-1:0] index,
+                                        input logic [SPAN_W-1:0] log_jump);
+    offset_t inside_run;
+    offset_t jump;
+    inside_run = OFFSET_W'({index[VLEN_W-1:2], index[0]});
+    jump = index[1] ? OFFSET_W'(1) << log_jump : '0;
+    return origin + inside_run + jump;
+  endfunction
+
   // ==========================================================================
   // Stream state
   // ==========================================================================
@@ -74,6 +86,7 @@ module mbp_mem_agen
   offset_t                 origin_q;
   logic    [   SPAN_W-1:0] span_q;
   logic    [   VLEN_W-1:0] index_q;
+  offset_t [          1:0] paired_q;
 
   // ==========================================================================
   // Elements of an opening step
@@ -142,6 +155,14 @@ module mbp_mem_agen
     assign opened[k] = {upper, lane};
   end
 
+  // A paired stream opens with o and o + 1, whatever its stride field holds
+  offset_t [SUBBLOCKS-1:0] opened_any;
+
+  always_comb begin
+    opened_any = opened;
+    if (desc_i.mode == AMODE_PAIRED) opened_any[1] = desc_i.offset + OFFSET_W'(1);
+  end
+
   // ==========================================================================
   // Elements of a continued step
   // ==========================================================================
@@ -182,14 +203,28 @@ module mbp_mem_agen
     if (mode_q == AMODE_BITREV) begin
       continued[0] = origin_q + reverse_low(index_q, span_q);
     end
+    if (mode_q == AMODE_PAIRED) begin
+      continued[0] = paired_q[0];
+      continued[1] = paired_q[1];
+    end
   end
+
+  // Offsets of the next two elements of a paired stream, registered with
+  // each step so that a continued step reads them straight from flops
+  logic    [VLEN_W-1:0] paired_index;
+  offset_t              paired_origin;
+  logic    [SPAN_W-1:0] paired_jump;
+
+  assign paired_index  = (open_i ? '0 : index_q) + VLEN_W'(count_i);
+  assign paired_origin = open_i ? desc_i.offset : origin_q;
+  assign paired_jump   = open_i ? desc_i.span : span_q;
 
   // ==========================================================================
   // Elements of this step
   // ==========================================================================
   offset_t [SUBBLOCKS-1:0] current;
 
-  assign current  = open_i ? opened : continued;
+  assign current  = open_i ? opened_any : continued;
   assign offset_o = current;
 
   // ==========================================================================
@@ -207,9 +242,12 @@ module mbp_mem_agen
       origin_q  <= '0;
       span_q    <= '0;
       index_q   <= '0;
+      paired_q  <= '0;
     end else if (step_i) begin
+      paired_q[0] <= paired_at(paired_origin, paired_index, paired_jump);
+      paired_q[1] <= paired_at(paired_origin, paired_index + VLEN_W'(1), paired_jump);
       window_q <= current;
-      skip_q   <= count_i;
+      skip_q <= count_i;
       if (open_i) begin
         mode_q    <= desc_i.mode;
         falling_q <= open_falling;

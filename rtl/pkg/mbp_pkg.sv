@@ -380,7 +380,8 @@ package mbp_pkg;
     MAC_MAG2   = 7'd2,
     MAC_SEARCH = 7'd3,
     MAC_BFLY   = 7'd4,
-    MAC_COPY   = 7'd5
+    MAC_COPY   = 7'd5,
+    MAC_BFLY4  = 7'd6
   } mac_op_e;
 
   // Modifier field in the rd slot, ALU
@@ -439,7 +440,7 @@ package mbp_pkg;
     AMODE_LINEAR = 2'd0,
     AMODE_CIRC   = 2'd1,
     AMODE_BITREV = 2'd2,
-    AMODE_RSVD   = 2'd3
+    AMODE_PAIRED = 2'd3
   } amode_e;
 
   typedef struct packed {

@@ -41,9 +41,10 @@ package mbp_xbar_pkg;
   } allow_e;
 
   // Only the stride modulo 4 matters, because circular bases and lengths are
-  // multiples of 4
+  // multiples of 4. A paired stream ignores its stride.
   function automatic allow_e stream_allow(input amode_e mode, input logic [1:0] stride_low);
     if (mode == AMODE_BITREV) return ALLOW_ONE;
+    if (mode == AMODE_PAIRED) return ALLOW_TWO;
     if (stride_low[0]) return ALLOW_FOUR;
     if (stride_low[1]) return ALLOW_TWO;
     return ALLOW_ONE;

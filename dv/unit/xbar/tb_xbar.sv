@@ -195,7 +195,7 @@ module tb_xbar;
   int unsigned                      n_collisions = 0;
   int unsigned                      n_clashes = 0;
   int unsigned                      n_count_size       [      1:4];
-  int unsigned                      n_mode_steps       [        3];
+  int unsigned                      n_mode_steps       [        4];
   int unsigned                      n_port_steps       [NUM_PORTS];
 
   function automatic int modulo(input int value, input int base);
@@ -221,6 +221,8 @@ module tb_xbar;
         low = n % (1 << desc.span);
         return modulo(desc.offset + reverse_bits(low, desc.span) + (n - low), 4096);
       end
+      AMODE_PAIRED:
+      return modulo(desc.offset + 2 * (n / 4) + (1 << desc.span) * ((n / 2) % 2) + n % 2, 4096);
       default: return modulo(desc.offset + n * desc.stride, 4096);
     endcase
   endfunction
@@ -231,6 +233,7 @@ module tb_xbar;
   function automatic bit step_distinct(input desc_t desc, input int first_index, input int count);
     bit used[4];
     if (desc.mode == AMODE_BITREV && count > 1) return 1'b0;
+    if (desc.mode == AMODE_PAIRED && count > 2) return 1'b0;
     for (int k = 0; k < 4; k++) used[k] = 1'b0;
     for (int k = 0; k < count; k++) begin
       int lane = element_offset(desc, first_index + k) % 4;
@@ -366,6 +369,7 @@ module tb_xbar;
 
   function automatic int step_limit(input desc_t desc);
     if (desc.mode == AMODE_BITREV) return 1;
+    if (desc.mode == AMODE_PAIRED) return 2;
     if (desc.stride % 2 != 0) return 4;
     if (modulo(desc.stride, 4) == 2) return 2;
     return 1;
@@ -373,7 +377,7 @@ module tb_xbar;
 
   function automatic desc_t random_desc(input bit single);
     desc_t desc;
-    int    pick = rnd(10);
+    int    pick = rnd(11);
     desc.span  = 0;
     desc.cbase = 0;
     desc.clen  = 0;
@@ -395,11 +399,16 @@ module tb_xbar;
       desc.offset = desc.cbase + int'(rnd(desc.clen));
       desc.stride = int'(rnd(desc.clen / 2 + 1)) - desc.clen / 4;
       if (chance(50) && desc.clen >= 4) desc.stride = chance(50) ? 1 : -1;
-    end else begin
+    end else if (pick < 10) begin
       desc.mode   = AMODE_BITREV;
       desc.offset = rnd(4096);
       desc.stride = int'(rnd(4096)) - 2048;
       desc.span   = rnd(13);
+    end else begin
+      desc.mode   = AMODE_PAIRED;
+      desc.offset = chance(20) ? 4096 - int'(rnd(8)) : rnd(4096);
+      desc.stride = int'(rnd(4096)) - 2048;
+      desc.span   = 2 + rnd(10);
     end
     return desc;
   endfunction
@@ -1368,7 +1377,7 @@ module tb_xbar;
       streams[i].active = 1'b0;
     end
     for (int k = 1; k <= 4; k++) n_count_size[k] = 0;
-    for (int k = 0; k < 3; k++) n_mode_steps[k] = 0;
+    for (int k = 0; k < 4; k++) n_mode_steps[k] = 0;
     for (int i = 0; i < NUM_PORTS; i++) n_port_steps[i] = 0;
     rb_req   = 1'b0;
     rb_we    = 1'b0;
@@ -1421,7 +1430,7 @@ module tb_xbar;
       for (int k = 1; k <= 4; k++) begin
         expect_true(n_count_size[k] > 0, $sformatf("no step of %0d", k));
       end
-      for (int k = 0; k < 3; k++) begin
+      for (int k = 0; k < 4; k++) begin
         expect_true(n_mode_steps[k] > 0, $sformatf("no step in mode %0d", k));
       end
       for (int i = 0; i < NUM_PORTS; i++) begin
@@ -1437,9 +1446,9 @@ module tb_xbar;
     $display("tb_xbar: commands %0d accepted, %0d rejected, %0d collisions, %0d wraps in a step",
              n_cmd_ok, n_cmd_rejected, n_collisions, n_step_wraps);
     $display("tb_xbar: %0d steps refused for a sub-block clash", n_clashes);
-    $display("tb_xbar: steps by size %0d %0d %0d %0d, by mode %0d %0d %0d", n_count_size[1],
+    $display("tb_xbar: steps by size %0d %0d %0d %0d, by mode %0d %0d %0d %0d", n_count_size[1],
              n_count_size[2], n_count_size[3], n_count_size[4], n_mode_steps[0], n_mode_steps[1],
-             n_mode_steps[2]);
+             n_mode_steps[2], n_mode_steps[3]);
     if (mbp_tb_pkg::error_count != 0) begin
       $display("TEST FAILED: %0d errors, first: %s", mbp_tb_pkg::error_count,
                mbp_tb_pkg::first_error);
