@@ -2,24 +2,38 @@
 // mbp_alu_bind.sv  Checkers and retire log of the ALU cluster
 // ============================================================================
 
-bind mbp_vseq mbp_vseq_chk u_vseq_chk (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .level_i        (level_q),
-    .push_i         (vq.push),
-    .push_ok_i      (push_ok),
-    .pop_i          (pop),
-    .started_i      (vq.started),
-    .faulted_i      (faulted),
-    .fault_now_i    (fault_now),
-    .clear_i        (clear_write),
-    .reads_left_i   (reads_left_i),
-    .decide_i       (decide),
-    .op_start_i     (op_start),
-    .sched_active_i (sched_active),
-    .log_k_i        (log_k_cur),
-    .retire_store_i (retire_store),
-    .retire_update_i(retire_update)
+bind mbp_vseq mbp_vseq_chk #(
+    .IS_MAC(IS_MAC)
+) u_vseq_chk (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .level_i           (level_q),
+    .push_i            (vq.push),
+    .push_ok_i         (push_ok),
+    .pop_i             (pop),
+    .started_i         (vq.started),
+    .faulted_i         (faulted),
+    .fault_now_i       (fault_now),
+    .clear_i           (clear_write),
+    .reads_left_i      (reads_left_i),
+    .decide_i          (decide),
+    .op_start_i        (op_start),
+    .sched_active_i    (sched_active),
+    .log_k_i           (log_k_cur),
+    .retire_store_i    (retire_store),
+    .retire_update_i   (retire_update),
+    .halt_i            (halt_o),
+    .cfg_fault_i       (cfg_fault),
+    .head_pc_i         (head.pc),
+    .head_bfly4_i      (head_info.bfly4),
+    .head_use_s_i      (head_info.use_s),
+    .head_first_store_i(head_info.first_store),
+    .step_last_i       (step_last),
+    .step_bfly4_i      (step_bfly4),
+    .step_count_i      (step_o.count),
+    .step_index_i      (step_o.index),
+    .retire_store_pc_i (retire_store_pc),
+    .retire_update_pc_i(retire_update_pc)
 );
 
 bind mbp_vseq mbp_vseq_retire #(
@@ -106,5 +120,11 @@ bind mbp_vseq mbp_vseq_cover #(
     .fault_now_i(fault_now),
     .step_i     (decide),
     .dump_i     (step_dump),
-    .bcast_i    (bcast_cur)
+    .bcast_i    (bcast_cur),
+    .cfg_fault_i(cfg_fault),
+    .func_i     (head.func),
+    .operand_i  (head.operand),
+    .cfg_i      (cfg_q),
+    .last_i     (step_last),
+    .bfly4_i    (step_bfly4)
 );

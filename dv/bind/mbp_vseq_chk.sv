@@ -4,7 +4,9 @@
 
 module mbp_vseq_chk
   import mbp_pkg::*;
-(
+#(
+    parameter bit IS_MAC = 1'b0
+) (
     input logic       clk_i,
     input logic       rst_ni,
     input logic [2:0] level_i,
@@ -21,7 +23,21 @@ module mbp_vseq_chk
     input logic       sched_active_i,
     input logic [2:0] log_k_i,
     input logic       retire_store_i,
-    input logic       retire_update_i
+    input logic       retire_update_i,
+
+    // Radix-4 butterflies
+    input logic               halt_i,
+    input logic               cfg_fault_i,
+    input logic [ITCM_AW-1:0] head_pc_i,
+    input logic               head_bfly4_i,
+    input logic               head_use_s_i,
+    input logic [        4:0] head_first_store_i,
+    input logic               step_last_i,
+    input logic               step_bfly4_i,
+    input logic [        2:0] step_count_i,
+    input logic [ VLEN_W-1:0] step_index_i,
+    input logic [ITCM_AW-1:0] retire_store_pc_i,
+    input logic [ITCM_AW-1:0] retire_update_pc_i
 );
 
   // ==========================================================================
@@ -121,5 +137,97 @@ module mbp_vseq_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sched_active_i && !fault_now_i && since_step == interval |-> decide_i)
   else $error("vseq: step missing at its interval");
+
+  // ==========================================================================
+  // Radix-4 butterflies
+  // ==========================================================================
+  if (IS_MAC) begin : g_bfly4
+    localparam int unsigned BFLY4_STORE = 11;
+    localparam int unsigned HALT_AFTER = 10;
+
+    typedef struct {
+      logic [ITCM_AW-1:0] pc;
+      bit                 bfly4;
+    } started_t;
+
+    logic        bfly4_last;
+    longint      cycle;
+    longint      last_store;
+    int unsigned step_number;
+    started_t    started     [$];
+
+    assign bfly4_last = decide_i && step_last_i && step_bfly4_i;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        cycle       <= 0;
+        last_store  <= -1;
+        step_number <= 0;
+      end else begin
+        cycle <= cycle + 1;
+        if (bfly4_last) last_store <= cycle + BFLY4_STORE;
+        if (decide_i) step_number <= op_start_i ? 1 : step_number + 1;
+      end
+    end
+
+    // An operation other than BFLY4 starts two cycles after the last read
+    // step of a BFLY4 at the earliest
+    bfly4_last_group :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) op_start_i && $past(
+        bfly4_last, 2
+    ) |-> head_bfly4_i)
+    else $error("vseq: operation started while a BFLY4's last group holds the lanes");
+
+    bfly4_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        decide_i && step_bfly4_i |-> step_count_i == 3'd2 &&
+        step_index_i == VLEN_W'(op_start_i ? 0 : step_number))
+    else $error("vseq: BFLY4 step of %0d elements at index %0d", step_count_i, step_index_i);
+
+    // A first store never meets the last store of a BFLY4
+    bfly4_store_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        op_start_i && !cfg_fault_i && head_use_s_i && head_first_store_i != '1 |->
+        cycle + longint'(head_first_store_i) > last_store)
+    else $error("vseq: first store at or before the last store of a BFLY4");
+
+    // Data decided before a fault reaches the S port up to ten cycles later
+    bfly4_fault_halt :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) fault_now_i |-> halt_i [* HALT_AFTER + 1])
+    else $error("vseq: store path open within %0d cycles of a fault", HALT_AFTER);
+
+    // Started operations in program order. A retire takes the oldest entry
+    // with its PC, and no BFLY4 may be older than it.
+    function automatic bit take_retire(inout started_t list[$], input logic [ITCM_AW-1:0] pc);
+      for (int k = 0; k < list.size(); k++) begin
+        if (list[k].pc == pc) begin
+          list.delete(k);
+          return 1'b1;
+        end
+        if (list[k].bfly4) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    logic fault_seen;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        started.delete();
+        fault_seen <= 1'b0;
+      end else begin
+        if (retire_store_i && !take_retire(started, retire_store_pc_i)) begin
+          $error("vseq: retire of %0h before an older BFLY4", retire_store_pc_i);
+        end
+        if (retire_update_i && !take_retire(started, retire_update_pc_i)) begin
+          $error("vseq: retire of %0h before an older BFLY4", retire_update_pc_i);
+        end
+        // Operations that had not retired by F+1 never do
+        if (fault_seen) started.delete();
+        fault_seen <= fault_now_i;
+        if (op_start_i && !cfg_fault_i) started.push_back('{pc: head_pc_i, bfly4: head_bfly4_i});
+      end
+    end
+  end
 
 endmodule

@@ -4,6 +4,7 @@
 
 module mbp_vseq_cover
   import mbp_pkg::*;
+  import mbp_vseq_pkg::*;
 #(
     parameter bit IS_MAC = 1'b0
 ) (
@@ -15,7 +16,15 @@ module mbp_vseq_cover
     input logic              fault_now_i,
     input logic              step_i,
     input logic              dump_i,
-    input logic              bcast_i
+    input logic              bcast_i,
+
+    // Operation kinds and configuration errors
+    input logic             cfg_fault_i,
+    input logic  [     6:0] func_i,
+    input logic  [XLEN-1:0] operand_i,
+    input vcfg_t            cfg_i,
+    input logic             last_i,
+    input logic             bfly4_i
 );
 
   // ==========================================================================
@@ -39,6 +48,147 @@ module mbp_vseq_cover
   if (!IS_MAC) begin : g_alu
     cover_bcast_dump :
     cover property (@(posedge clk_i) disable iff (!rst_ni) step_i && dump_i && bcast_i);
+  end
+
+  // ==========================================================================
+  // Radix-4 butterflies
+  // ==========================================================================
+  if (IS_MAC) begin : g_mac
+    logic         [6:0] previous_q;
+    logic               bfly4_last;
+    logic               start_ok;
+    stream_desc_t       desc_a;
+    stream_desc_t       desc_b;
+    stream_desc_t       desc_s;
+    logic               paired_a;
+    logic               paired_b;
+    logic               paired_s;
+    logic               bfly4_fault;
+
+    assign bfly4_last = step_i && last_i && bfly4_i;
+    assign start_ok   = op_start_i && !cfg_fault_i;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) previous_q <= '1;
+      else if (start_ok) previous_q <= func_i;
+    end
+
+    // BFLY4 started behind each kind of operation
+    cover_bfly4_after_cmac :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        start_ok && func_i == 7'(MAC_BFLY4) && previous_q == 7'(MAC_CMAC));
+
+    cover_bfly4_after_cmul :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        start_ok && func_i == 7'(MAC_BFLY4) && previous_q == 7'(MAC_CMUL));
+
+    cover_bfly4_after_mag2 :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        start_ok && func_i == 7'(MAC_BFLY4) && previous_q == 7'(MAC_MAG2));
+
+    cover_bfly4_after_search :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        start_ok && func_i == 7'(MAC_BFLY4) && previous_q == 7'(MAC_SEARCH));
+
+    cover_bfly4_after_bfly :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        start_ok && func_i == 7'(MAC_BFLY4) && previous_q == 7'(MAC_BFLY));
+
+    cover_bfly4_after_copy :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        start_ok && func_i == 7'(MAC_BFLY4) && previous_q == 7'(MAC_COPY));
+
+    cover_bfly4_after_bfly4 :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        start_ok && func_i == 7'(MAC_BFLY4) && previous_q == 7'(MAC_BFLY4));
+
+    // Each kind started at the first cycle the last group of a BFLY4 allows
+    cover_cmac_at_bfly4_end :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        start_ok && func_i == 7'(MAC_CMAC) && $past(
+        bfly4_last, 3
+    ));
+
+    cover_cmul_at_bfly4_end :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        start_ok && func_i == 7'(MAC_CMUL) && $past(
+        bfly4_last, 3
+    ));
+
+    cover_mag2_at_bfly4_end :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        start_ok && func_i == 7'(MAC_MAG2) && $past(
+        bfly4_last, 3
+    ));
+
+    cover_search_at_bfly4_end :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        start_ok && func_i == 7'(MAC_SEARCH) && $past(
+        bfly4_last, 3
+    ));
+
+    cover_bfly_at_bfly4_end :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        start_ok && func_i == 7'(MAC_BFLY) && $past(
+        bfly4_last, 3
+    ));
+
+    cover_copy_at_bfly4_end :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        start_ok && func_i == 7'(MAC_COPY) && $past(
+        bfly4_last, 3
+    ));
+
+    cover_bfly4_at_bfly4_end :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        start_ok && func_i == 7'(MAC_BFLY4) && $past(
+        bfly4_last, 2
+    ));
+
+    // Configuration errors of BFLY4, each alone
+    assign desc_a      = make_desc(cfg_i.desc_a0, cfg_i.desc_a1);
+    assign desc_b      = make_desc(cfg_i.desc_b0, cfg_i.desc_b1);
+    assign desc_s      = make_desc(cfg_i.desc_s0, cfg_i.desc_s1);
+    assign paired_a    = desc_a.mode == AMODE_PAIRED;
+    assign paired_b    = desc_b.mode == AMODE_PAIRED;
+    assign paired_s    = desc_s.mode == AMODE_PAIRED;
+    assign bfly4_fault = op_start_i && cfg_fault_i && func_i == 7'(MAC_BFLY4);
+
+    cover_bfly4_err_a_unpaired :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) bfly4_fault && !paired_a && paired_b);
+
+    cover_bfly4_err_b_unpaired :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) bfly4_fault && paired_a && !paired_b);
+
+    cover_bfly4_err_jump_differs :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        bfly4_fault && paired_a && paired_b && desc_a.span != desc_b.span);
+
+    cover_bfly4_err_jump_range :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        bfly4_fault && paired_a && paired_b && desc_a.span == desc_b.span &&
+        (desc_a.span < SPAN_W'(2) || desc_a.span > SPAN_W'(11)));
+
+    cover_bfly4_err_s_rate :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        bfly4_fault && !paired_s && stream_log_rate(
+        desc_s
+    ) != 2'd2);
+
+    cover_bfly4_err_s_paired :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) bfly4_fault && paired_s);
+
+    cover_bfly4_err_odd_len :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) bfly4_fault && len_i[0]);
+
+    cover_bfly4_err_stage :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        bfly4_fault && operand_i[VOPND_STAGE_W-1:0] > VOPND_STAGE_W'(8));
+
+    // A paired stream on any other operation
+    cover_paired_other_op :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        op_start_i && cfg_fault_i && func_i != 7'(MAC_BFLY4) && paired_a);
   end
 
 endmodule

@@ -83,7 +83,8 @@ module mbp_ctl_decode
       end else if (funct3 == VCLASS_CFG) begin
         vec_illegal = (rd != 5'd0) || (rs2 != 5'd0) || (funct7 > 7'(VCFG_POST));
       end else if (funct3 == VCLASS_OP) begin
-        vec_illegal = (funct7 > 7'(MAC_COPY)) || (funct7 == 7'(MAC_BFLY) && !bfly_present_i) ||
+        vec_illegal = (funct7 > 7'(MAC_BFLY4)) ||
+            ((funct7 == 7'(MAC_BFLY) || funct7 == 7'(MAC_BFLY4)) && !bfly_present_i) ||
             (rd[4:2] != 3'd0);
       end else begin
         vec_illegal = 1'b1;

@@ -147,8 +147,9 @@ module mbp_vseq
 
   mbp_vseq_decode #(
       .IS_MAC   (IS_MAC),
-      .STORE_LAT(STORE_LAT),
-      .DUMP_LAT (DUMP_LAT)
+      .STORE_LAT (STORE_LAT),
+      .UPDATE_LAT(UPDATE_LAT),
+      .DUMP_LAT  (DUMP_LAT)
   ) u_decode (
       .cfg_i      (cfg_head),
       .stay_head_i(stay_head),
@@ -194,6 +195,8 @@ module mbp_vseq
   logic                              cfg_fault;
   logic [NUM_BANKS-1:0]              bank_read_free;
   logic [NUM_BANKS-1:0]              bank_store_free;
+  logic                              bfly4_tail;
+  logic [  COUNT_W-1:0]              bfly4_retire;
 
   // Each bank is compared first and the configured banks then pick a result
   always_comb begin
@@ -207,7 +210,8 @@ module mbp_vseq
                     ((bank_a_hot_q & bank_read_free) != '0) &&
                     (!head_info.use_b || ((bank_b_hot_q & bank_read_free) != '0)) &&
                     (!head_info.use_s || ((bank_s_hot_q & bank_store_free) != '0)) &&
-                    (store_count <= head_info.first_store);
+                    (store_count <= head_info.first_store) &&
+                    (!bfly4_tail || head_info.bfly4) && (bfly4_retire <= head_info.retire_min);
 
   // Nothing starts in a cycle that reports a refused step
   assign op_start = op_ready && !refused_i && !faulted;
@@ -232,6 +236,7 @@ module mbp_vseq
   logic               bcast_cur;
   logic               step_dump;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic               step_bfly4;
 
   mbp_vseq_step #(
       .IS_MAC    (IS_MAC),
@@ -239,27 +244,30 @@ module mbp_vseq
       .UPDATE_LAT(UPDATE_LAT),
       .DUMP_LAT  (DUMP_LAT)
   ) u_step (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .fault_i      (fault_now),
-      .op_start_i   (op_start),
-      .head_i       (head),
-      .head_info_i  (head_info),
-      .cfg_i        (cfg_q),
-      .step_o       (step_o),
-      .decide_o     (decide),
-      .active_o     (sched_active),
-      .last_o       (step_last),
-      .dump_o       (step_dump),
-      .elem_o       (step_elem),
-      .pc_o         (step_pc),
-      .log_k_o      (log_k_cur),
-      .bcast_o      (bcast_cur),
-      .acc_store_o  (acc_store),
-      .acc_delay_o  (acc_delay),
-      .bank_count_o (bank_count),
-      .store_count_o(store_count),
-      .read_busy_o  (read_busy)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .fault_i       (fault_now),
+      .op_start_i    (op_start),
+      .head_i        (head),
+      .head_info_i   (head_info),
+      .cfg_i         (cfg_q),
+      .step_o        (step_o),
+      .decide_o      (decide),
+      .active_o      (sched_active),
+      .last_o        (step_last),
+      .dump_o        (step_dump),
+      .elem_o        (step_elem),
+      .pc_o          (step_pc),
+      .log_k_o       (log_k_cur),
+      .bcast_o       (bcast_cur),
+      .bfly4_o       (step_bfly4),
+      .acc_store_o   (acc_store),
+      .acc_delay_o   (acc_delay),
+      .bank_count_o  (bank_count),
+      .store_count_o (store_count),
+      .read_busy_o   (read_busy),
+      .bfly4_tail_o  (bfly4_tail),
+      .bfly4_retire_o(bfly4_retire)
   );
 
   // ==========================================================================
@@ -286,7 +294,7 @@ module mbp_vseq
     if (decide && step_last) begin
       if (step_elem) begin
         insert_store = 1'b1;
-        retire_delay = COUNT_W'(STORE_LAT + 1);
+        retire_delay = step_bfly4 ? COUNT_W'(MAC_BFLY4_STORE_LAT + 1) : COUNT_W'(STORE_LAT + 1);
       end else begin
         insert_store  = acc_store;
         insert_update = !acc_store;

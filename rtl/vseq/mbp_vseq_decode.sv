@@ -6,9 +6,10 @@ module mbp_vseq_decode
   import mbp_pkg::*;
   import mbp_vseq_pkg::*;
 #(
-    parameter bit          IS_MAC    = 1'b0,
-    parameter int unsigned STORE_LAT = ALU_STORE_LAT,
-    parameter int unsigned DUMP_LAT  = ALU_DUMP_LAT
+    parameter bit          IS_MAC     = 1'b0,
+    parameter int unsigned STORE_LAT  = ALU_STORE_LAT,
+    parameter int unsigned UPDATE_LAT = ALU_UPDATE_LAT,
+    parameter int unsigned DUMP_LAT   = ALU_DUMP_LAT
 ) (
     input  vcfg_t   cfg_i,
     input  vinstr_t stay_head_i,
@@ -32,6 +33,10 @@ module mbp_vseq_decode
     logic                bad_a;
     logic                bad_b;
     logic                bad_s;
+    logic                paired_a;
+    logic                paired_b;
+    logic                paired_s;
+    logic                same_jump;
     logic                same_ab;
     logic                same_as;
     logic                same_bs;
@@ -69,6 +74,10 @@ module mbp_vseq_decode
     info.bad_a      = desc_bad(desc_a);
     info.bad_b      = desc_bad(desc_b);
     info.bad_s      = desc_bad(desc_s);
+    info.paired_a   = (desc_a.mode == AMODE_PAIRED);
+    info.paired_b   = (desc_b.mode == AMODE_PAIRED);
+    info.paired_s   = (desc_s.mode == AMODE_PAIRED);
+    info.same_jump  = (desc_a.span == desc_b.span);
     info.same_ab    = (bank_a == bank_b);
     info.same_as    = (bank_a == bank_s);
     info.same_bs    = (bank_b == bank_s);
@@ -88,6 +97,11 @@ module mbp_vseq_decode
     logic                       two;
     logic                       bfly;
     logic                       bfly_bad;
+    logic                       bfly4;
+    logic                       bfly4_bad;
+    logic                       paired_bad;
+    logic        [  VLEN_W-1:0] span;
+    logic        [ COUNT_W-1:0] retire_base;
     logic        [         2:0] rate_min;
     logic        [         2:0] rate;
     logic        [         2:0] log_r;
@@ -108,14 +122,16 @@ module mbp_vseq_decode
     // Streams of the operation
     if (IS_MAC) begin
       bfly = (instr.func == 7'(MAC_BFLY));
-      info.use_b = (instr.func == 7'(MAC_CMAC)) || (instr.func == 7'(MAC_CMUL)) || bfly;
+      bfly4 = (instr.func == 7'(MAC_BFLY4));
+      info.use_b = (instr.func == 7'(MAC_CMAC)) || (instr.func == 7'(MAC_CMUL)) || bfly || bfly4;
       info.dumps = ((instr.func == 7'(MAC_CMAC)) || (instr.func == 7'(MAC_MAG2))) &&
                    (cfg.period != '0);
-      info.elem = (instr.func == 7'(MAC_CMUL)) || bfly || (instr.func == 7'(MAC_COPY));
+      info.elem = (instr.func == 7'(MAC_CMUL)) || bfly || bfly4 || (instr.func == 7'(MAC_COPY));
       log_r = 3'd0;
       two = 1'b0;
     end else begin
       bfly       = 1'b0;
+      bfly4      = 1'b0;
       two        = (instr.func == 7'(ALU_CORR)) && (instr.mods[VMOD_LOAD_LSB+:2] == LOAD_TWO);
       info.bcast = (instr.func == 7'(ALU_CORR)) && (instr.mods[VMOD_LOAD_LSB+:2] == LOAD_BCAST);
       info.elem  = (instr.func != 7'(ALU_CORR));
@@ -172,8 +188,24 @@ module mbp_vseq_decode
       info.log_k = 3'd0;
     end
 
+    // A radix-4 butterfly takes one step of two elements per butterfly from
+    // paired A and B streams with one jump, and L counts its steps. Paired
+    // streams serve no other operation.
+    bfly4_bad = bfly4 && (!cfg.paired_a || !cfg.paired_b || !cfg.same_jump ||
+                          (cfg.log_c != 2'd2) || instr.len[0] ||
+                          (instr.operand[VOPND_STAGE_W-1:0] > VOPND_STAGE_W'(BFLY4_STAGE_MAX)));
+    paired_bad = !bfly4 && (cfg.paired_a || (info.use_b && cfg.paired_b) ||
+                            (info.use_s && cfg.paired_s));
+    info.bfly4 = bfly4;
+    if (bfly4) begin
+      info.log_e = 2'd0;
+      info.log_k = 3'd0;
+    end
+
     // First store cycle after the start, saturated
-    if (info.elem) begin
+    if (bfly4) begin
+      info.first_store = COUNT_W'(MAC_BFLY4_STORE_LAT);
+    end else if (info.elem) begin
       info.first_store = COUNT_W'(STORE_LAT);
     end else if (paced && (instr.len >= cfg.period) && dump_fits) begin
       info.first_store = dump_first;
@@ -185,7 +217,20 @@ module mbp_vseq_decode
     info.cfg_err = cfg.bad_a || (info.use_b && cfg.bad_b) || (info.use_s && cfg.bad_s) ||
         (info.use_b && cfg.same_ab) || (info.use_s && cfg.same_as) ||
         (info.use_b && info.use_s && cfg.same_bs) || cfg.period_big ||
-        (info.bcast && cfg.bcast_bad) || bfly_bad;
+        (info.bcast && cfg.bcast_bad) || bfly_bad || bfly4_bad || paired_bad;
+
+    // Earliest retire after the start of an operation that retires with its
+    // last accumulator update. Any other retires after the stores of every
+    // earlier operation, through the S port rule.
+    span = ((instr.len - 1'b1) >> info.log_e) << info.log_k;
+    retire_base = COUNT_W'(UPDATE_LAT);
+    if (IS_MAC && (instr.func == 7'(MAC_SEARCH))) retire_base = COUNT_W'(UPDATE_LAT + 1);
+    if (info.elem || (info.first_store != NO_STORE) ||
+        (span >= VLEN_W'(NO_STORE - retire_base))) begin
+      info.retire_min = NO_STORE;
+    end else begin
+      info.retire_min = retire_base + COUNT_W'(span);
+    end
     return info;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

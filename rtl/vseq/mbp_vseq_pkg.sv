@@ -16,6 +16,7 @@ package mbp_vseq_pkg;
   localparam int unsigned MAC_STORE_LAT = 9;
   localparam int unsigned MAC_UPDATE_LAT = 7;
   localparam int unsigned MAC_DUMP_LAT = 11;
+  localparam int unsigned MAC_BFLY4_STORE_LAT = 11;
 
   localparam int unsigned COUNT_W = 5;
   localparam int unsigned DUMP_ENTRIES = 16;
@@ -27,6 +28,9 @@ package mbp_vseq_pkg;
   localparam int unsigned BFLY_BASE_LSB = 16;
   localparam int unsigned BFLY_STAGE_MAX = 9;
   localparam int unsigned BFLY_PER_STEP = SUBBLOCKS / 2;
+  localparam int unsigned BFLY4_STAGE_MAX = 8;
+  localparam int unsigned PAIRED_LOG_MIN = 2;
+  localparam int unsigned PAIRED_LOG_MAX = OFFSET_W - 1;
 
   // ==========================================================================
   // Codes of one step, element position by accumulator
@@ -108,6 +112,8 @@ package mbp_vseq_pkg;
     logic [1:0]         log_c;
     logic [COUNT_W-1:0] first_store;
     logic [COUNT_W-1:0] dump_len;
+    logic               bfly4;
+    logic [COUNT_W-1:0] retire_min;
   } vinfo_t;
 
   // ==========================================================================
@@ -118,6 +124,7 @@ package mbp_vseq_pkg;
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [1:0] stream_log_rate(input stream_desc_t desc);
     if (desc.mode == AMODE_BITREV) return 2'd0;
+    if (desc.mode == AMODE_PAIRED) return 2'd1;
     if (desc.stride[0]) return 2'd2;
     if (desc.stride[1]) return 2'd1;
     return 2'd0;
@@ -153,6 +160,8 @@ package mbp_vseq_pkg;
              (desc.offset < desc.cbase) || ({1'b0, desc.offset} >= circ_end) ||
              (stride_x4 > (CLEN_W + 2)'(desc.clen));
       AMODE_BITREV: return (desc.span == '0) || (desc.span > SPAN_W'(OFFSET_W));
+      AMODE_PAIRED:
+      return (desc.span < SPAN_W'(PAIRED_LOG_MIN)) || (desc.span > SPAN_W'(PAIRED_LOG_MAX));
       default: return 1'b1;
     endcase
   endfunction

@@ -36,6 +36,7 @@ module mbp_vseq_step
     output logic [ITCM_AW-1:0] pc_o,
     output logic [        2:0] log_k_o,
     output logic               bcast_o,
+    output logic               bfly4_o,
 
     // Retire of a last step that stores no elements
     output logic               acc_store_o,
@@ -44,7 +45,9 @@ module mbp_vseq_step
     // Countdowns for the start rule
     output logic [NUM_BANKS-1:0][COUNT_W-1:0] bank_count_o,
     output logic [  COUNT_W-1:0]              store_count_o,
-    output logic                              read_busy_o
+    output logic                              read_busy_o,
+    output logic                              bfly4_tail_o,
+    output logic [  COUNT_W-1:0]              bfly4_retire_o
 );
 
   // Step of a starting or of a running operation
@@ -109,6 +112,9 @@ module mbp_vseq_step
   logic                  paced_cur;
   logic                  elem_q;
   logic                  elem_cur;
+  logic                  bfly4_q;
+  logic                  bfly4_cur;
+  logic   [ COUNT_W-1:0] store_lat_cur;
   logic                  decide;
   plan_t                 start_plan;
   plan_t                 run_plan;
@@ -169,6 +175,8 @@ module mbp_vseq_step
   assign bcast_cur = op_start_i ? head_info_i.bcast : bcast_q;
   assign paced_cur = op_start_i ? (head_info_i.dumps && !head_info_i.bcast) : paced_q;
   assign elem_cur = op_start_i ? head_info_i.elem : elem_q;
+  assign bfly4_cur = IS_MAC && (op_start_i ? head_info_i.bfly4 : bfly4_q);
+  assign store_lat_cur = bfly4_cur ? COUNT_W'(MAC_BFLY4_STORE_LAT) : COUNT_W'(STORE_LAT);
   assign dump_len_cur = op_start_i ? head_info_i.dump_len : dump_len_q;
   assign dumped_cur = op_start_i ? 1'b0 : dumped_q;
   assign dump_end_cur = op_start_i ? '0 : dump_end_q;
@@ -200,7 +208,7 @@ module mbp_vseq_step
   always_comb begin
     step_o           = op_cur;
     step_o.valid     = decide;
-    step_o.count     = step_count;
+    step_o.count     = bfly4_cur ? 3'd2 : step_count;
     step_o.first     = op_start_i;
     step_o.last      = step_last;
     step_o.clear     = op_start_i && op_cur.clear;
@@ -231,6 +239,7 @@ module mbp_vseq_step
       bcast_q        <= 1'b0;
       paced_q        <= 1'b0;
       elem_q         <= 1'b0;
+      bfly4_q        <= 1'b0;
     end else begin
       if (op_start_i) begin
         op_q       <= op_cur;
@@ -240,6 +249,7 @@ module mbp_vseq_step
         bcast_q    <= bcast_cur;
         paced_q    <= paced_cur;
         elem_q     <= elem_cur;
+        bfly4_q    <= bfly4_cur;
         dump_len_q <= dump_len_cur;
       end
 
@@ -307,7 +317,7 @@ module mbp_vseq_step
           set   = 1'b1;
         end
         if (decide && (op_cur.bank_s == BANK_W'(b)) && elem_cur) begin
-          value = COUNT_W'(STORE_LAT);
+          value = store_lat_cur;
           set   = 1'b1;
         end
         if (decide && (op_cur.bank_s == BANK_W'(b)) && step_dump) begin
@@ -317,12 +327,46 @@ module mbp_vseq_step
         bank_count_q[b] <= hold_max(bank_count_q[b], set, value);
       end
       store_count_q <= hold_max(
-          store_count_q,
-          decide && (elem_cur || step_dump),
-          step_dump ? dump_reach : COUNT_W'(STORE_LAT)
+          store_count_q, decide && (elem_cur || step_dump), step_dump ? dump_reach : store_lat_cur
       );
       read_busy_q <= decide;
     end
+  end
+
+  // ==========================================================================
+  // Last element group and retire of a radix-4 butterfly
+  // ==========================================================================
+
+  // The second butterfly of the last pair takes the lanes one cycle after
+  // the last read step, so the cycle after read_busy_o still holds off any
+  // operation but a BFLY4. The retire countdown lets a younger operation
+  // start only once its own retire cannot come first.
+  if (IS_MAC) begin : g_bfly4
+    logic               bfly4_last_q;
+    logic               bfly4_tail_q;
+    logic [COUNT_W-1:0] bfly4_retire_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || fault_i) begin
+        bfly4_last_q   <= 1'b0;
+        bfly4_tail_q   <= 1'b0;
+        bfly4_retire_q <= '0;
+      end else begin
+        bfly4_last_q <= decide && step_last && bfly4_cur;
+        bfly4_tail_q <= bfly4_last_q;
+        if (decide && step_last && bfly4_cur) begin
+          bfly4_retire_q <= COUNT_W'(MAC_BFLY4_STORE_LAT);
+        end else if (bfly4_retire_q != '0) begin
+          bfly4_retire_q <= bfly4_retire_q - COUNT_W'(1);
+        end
+      end
+    end
+
+    assign bfly4_tail_o   = bfly4_tail_q;
+    assign bfly4_retire_o = bfly4_retire_q;
+  end else begin : g_no_bfly4
+    assign bfly4_tail_o   = 1'b0;
+    assign bfly4_retire_o = '0;
   end
 
   always_comb begin
@@ -364,5 +408,6 @@ module mbp_vseq_step
   assign pc_o     = op_cur.pc;
   assign log_k_o  = log_k_cur;
   assign bcast_o  = bcast_cur;
+  assign bfly4_o  = bfly4_cur;
 
 endmodule

@@ -144,7 +144,7 @@ v_mac:  MAC_OP  0, 3, a1, a2
         EXPECT_ILLEGAL 5, 24
         ALU_OP  7, 0, a1, a2
         EXPECT_ILLEGAL 6, 25
-        MAC_OP  6, 0, a1, a2
+        MAC_OP  7, 0, a1, a2
         EXPECT_ILLEGAL 7, 26
         li      a3, 1
         ALU_OP  0, 0, a3, a2

@@ -55,7 +55,7 @@ main:
         .insn   r 0x0b, 0, 1, x12, a1, a2
         CHECK_TRAPS 8
 
-        # MAC operation, configuration write and butterfly
+        # MAC operation, configuration write and both butterflies
         EXPECT_LEGAL s3, 9
         .insn   r 0x2b, 0, 0, x0, a1, a2
         CHECK_TRAPS 10
@@ -65,6 +65,9 @@ main:
         EXPECT_LEGAL s5, 13
         .insn   r 0x2b, 0, 4, x0, a1, a2
         CHECK_TRAPS 14
+        EXPECT_LEGAL s5, 17
+        .insn   r 0x2b, 0, 6, x0, a1, a2
+        CHECK_TRAPS 18
 
         # Pushes match the legal instructions
         slli    a3, s2, 1
@@ -73,6 +76,7 @@ main:
         TB_READ a4, TB_ALU_PUSHES
         EXPECT_EQ a3, a4, 15
         slli    a3, s3, 1
+        add     a3, a3, s5
         add     a3, a3, s5
         TB_READ a4, TB_MAC_PUSHES
         EXPECT_EQ a3, a4, 16

@@ -30,7 +30,7 @@ main:
         csrrwi  t1, mvendorid, 0
         .word   0x0000100F
         .insn   r 0x0b, 2, 0, x0, x0, x0
-        .insn   r 0x2b, 0, 6, x0, x0, x0
+        .insn   r 0x2b, 0, 7, x0, x0, x0
         fence
         csrrsi  t1, mip, 0
 

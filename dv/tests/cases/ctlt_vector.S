@@ -78,7 +78,7 @@ main:
         .insn   r 0x0b, 1, 0, x0, a6, x1
         .insn   r 0x0b, 3, 0, x0, a6, x0
         .insn   r 0x2b, 1, 7, x0, a6, x0
-        .insn   r 0x2b, 0, 6, x0, a6, x0
+        .insn   r 0x2b, 0, 7, x0, a6, x0
         .insn   r 0x2b, 0, 0, x4, a6, x0
         .insn   r 0x2b, 0, 0, x16, a6, x0
         .insn   r 0x2b, 0, 0, x3, a6, x0
