@@ -147,9 +147,8 @@ module mbp_vseq
 
   mbp_vseq_decode #(
       .IS_MAC   (IS_MAC),
-      .STORE_LAT (STORE_LAT),
-      .UPDATE_LAT(UPDATE_LAT),
-      .DUMP_LAT  (DUMP_LAT)
+      .STORE_LAT(STORE_LAT),
+      .DUMP_LAT (DUMP_LAT)
   ) u_decode (
       .cfg_i      (cfg_head),
       .stay_head_i(stay_head),
@@ -196,7 +195,7 @@ module mbp_vseq
   logic [NUM_BANKS-1:0]              bank_read_free;
   logic [NUM_BANKS-1:0]              bank_store_free;
   logic                              bfly4_tail;
-  logic [  COUNT_W-1:0]              bfly4_retire;
+  logic [  EARLY_W-1:0]              bfly4_late;
 
   // Each bank is compared first and the configured banks then pick a result
   always_comb begin
@@ -211,7 +210,7 @@ module mbp_vseq
                     (!head_info.use_b || ((bank_b_hot_q & bank_read_free) != '0)) &&
                     (!head_info.use_s || ((bank_s_hot_q & bank_store_free) != '0)) &&
                     (store_count <= head_info.first_store) &&
-                    (!bfly4_tail || head_info.bfly4) && (bfly4_retire <= head_info.retire_min);
+                    (!bfly4_tail || head_info.bfly4) && ((bfly4_late & head_info.retire_early) == '0);
 
   // Nothing starts in a cycle that reports a refused step
   assign op_start = op_ready && !refused_i && !faulted;
@@ -244,30 +243,30 @@ module mbp_vseq
       .UPDATE_LAT(UPDATE_LAT),
       .DUMP_LAT  (DUMP_LAT)
   ) u_step (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .fault_i       (fault_now),
-      .op_start_i    (op_start),
-      .head_i        (head),
-      .head_info_i   (head_info),
-      .cfg_i         (cfg_q),
-      .step_o        (step_o),
-      .decide_o      (decide),
-      .active_o      (sched_active),
-      .last_o        (step_last),
-      .dump_o        (step_dump),
-      .elem_o        (step_elem),
-      .pc_o          (step_pc),
-      .log_k_o       (log_k_cur),
-      .bcast_o       (bcast_cur),
-      .bfly4_o       (step_bfly4),
-      .acc_store_o   (acc_store),
-      .acc_delay_o   (acc_delay),
-      .bank_count_o  (bank_count),
-      .store_count_o (store_count),
-      .read_busy_o   (read_busy),
-      .bfly4_tail_o  (bfly4_tail),
-      .bfly4_retire_o(bfly4_retire)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .fault_i      (fault_now),
+      .op_start_i   (op_start),
+      .head_i       (head),
+      .head_info_i  (head_info),
+      .cfg_i        (cfg_q),
+      .step_o       (step_o),
+      .decide_o     (decide),
+      .active_o     (sched_active),
+      .last_o       (step_last),
+      .dump_o       (step_dump),
+      .elem_o       (step_elem),
+      .pc_o         (step_pc),
+      .log_k_o      (log_k_cur),
+      .bcast_o      (bcast_cur),
+      .bfly4_o      (step_bfly4),
+      .acc_store_o  (acc_store),
+      .acc_delay_o  (acc_delay),
+      .bank_count_o (bank_count),
+      .store_count_o(store_count),
+      .read_busy_o  (read_busy),
+      .bfly4_tail_o (bfly4_tail),
+      .bfly4_late_o (bfly4_late)
   );
 
   // ==========================================================================

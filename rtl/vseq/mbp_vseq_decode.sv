@@ -6,10 +6,9 @@ module mbp_vseq_decode
   import mbp_pkg::*;
   import mbp_vseq_pkg::*;
 #(
-    parameter bit          IS_MAC     = 1'b0,
-    parameter int unsigned STORE_LAT  = ALU_STORE_LAT,
-    parameter int unsigned UPDATE_LAT = ALU_UPDATE_LAT,
-    parameter int unsigned DUMP_LAT   = ALU_DUMP_LAT
+    parameter bit          IS_MAC    = 1'b0,
+    parameter int unsigned STORE_LAT = ALU_STORE_LAT,
+    parameter int unsigned DUMP_LAT  = ALU_DUMP_LAT
 ) (
     input  vcfg_t   cfg_i,
     input  vinstr_t stay_head_i,
@@ -100,8 +99,9 @@ module mbp_vseq_decode
     logic                       bfly4;
     logic                       bfly4_bad;
     logic                       paired_bad;
-    logic        [  VLEN_W-1:0] span;
-    logic        [ COUNT_W-1:0] retire_base;
+    logic                       one_step;
+    logic                       two_steps;
+    logic                       later;
     logic        [         2:0] rate_min;
     logic        [         2:0] rate;
     logic        [         2:0] log_r;
@@ -219,17 +219,17 @@ module mbp_vseq_decode
         (info.use_b && info.use_s && cfg.same_bs) || cfg.period_big ||
         (info.bcast && cfg.bcast_bad) || bfly_bad || bfly4_bad || paired_bad;
 
-    // Earliest retire after the start of an operation that retires with its
-    // last accumulator update. Any other retires after the stores of every
-    // earlier operation, through the S port rule.
-    span = ((instr.len - 1'b1) >> info.log_e) << info.log_k;
-    retire_base = COUNT_W'(UPDATE_LAT);
-    if (IS_MAC && (instr.func == 7'(MAC_SEARCH))) retire_base = COUNT_W'(UPDATE_LAT + 1);
-    if (info.elem || (info.first_store != NO_STORE) ||
-        (span >= VLEN_W'(NO_STORE - retire_base))) begin
-      info.retire_min = NO_STORE;
-    end else begin
-      info.retire_min = retire_base + COUNT_W'(span);
+    // Retire of an operation that retires with its last accumulator update,
+    // as the update latency plus d cycles after its start. Bit k marks d <= k. Any other
+    // operation retires after the stores of every earlier one, through the
+    // S port rule.
+    one_step = (instr.len <= (VLEN_W'(1) << info.log_e));
+    two_steps = (info.log_k == '0) && (instr.len <= (VLEN_W'(2) << info.log_e));
+    later = IS_MAC && (instr.func == 7'(MAC_SEARCH));
+    info.retire_early = '0;
+    if (!info.elem && (info.first_store == NO_STORE)) begin
+      info.retire_early[0] = one_step && !later;
+      info.retire_early[1] = one_step || (two_steps && !later);
     end
     return info;
   endfunction

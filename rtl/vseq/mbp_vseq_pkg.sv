@@ -23,6 +23,9 @@ package mbp_vseq_pkg;
   localparam int unsigned DUMP_W = ALU_ACC_W + 2;
   localparam int unsigned RETIRE_DEPTH = 32;
 
+  // Retire within UPDATE_LAT + k cycles of the start, k below EARLY_W
+  localparam int unsigned EARLY_W = 2;
+
   // Butterfly operand fields
   localparam int unsigned TWIDDLE_AW = 9;
   localparam int unsigned BFLY_BASE_LSB = 16;
@@ -113,7 +116,7 @@ package mbp_vseq_pkg;
     logic [COUNT_W-1:0] first_store;
     logic [COUNT_W-1:0] dump_len;
     logic               bfly4;
-    logic [COUNT_W-1:0] retire_min;
+    logic [EARLY_W-1:0] retire_early;
   } vinfo_t;
 
   // ==========================================================================

@@ -47,7 +47,7 @@ module mbp_vseq_step
     output logic [  COUNT_W-1:0]              store_count_o,
     output logic                              read_busy_o,
     output logic                              bfly4_tail_o,
-    output logic [  COUNT_W-1:0]              bfly4_retire_o
+    output logic [  EARLY_W-1:0]              bfly4_late_o
 );
 
   // Step of a starting or of a running operation
@@ -339,18 +339,22 @@ module mbp_vseq_step
 
   // The second butterfly of the last pair takes the lanes one cycle after
   // the last read step, so the cycle after read_busy_o still holds off any
-  // operation but a BFLY4. The retire countdown lets a younger operation
-  // start only once its own retire cannot come first.
+  // operation but a BFLY4. Bit k of bfly4_late_o marks a BFLY4 retire at
+  // least UPDATE_LAT + 1 + k cycles away. Only bits up to 1 are kept,
+  // because an operation other than BFLY4 starts three cycles after the
+  // last read step at the earliest, when the retire is nine cycles away.
   if (IS_MAC) begin : g_bfly4
     logic               bfly4_last_q;
     logic               bfly4_tail_q;
     logic [COUNT_W-1:0] bfly4_retire_q;
+    logic [EARLY_W-1:0] bfly4_late_q;
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni || fault_i) begin
         bfly4_last_q   <= 1'b0;
         bfly4_tail_q   <= 1'b0;
         bfly4_retire_q <= '0;
+        bfly4_late_q   <= '0;
       end else begin
         bfly4_last_q <= decide && step_last && bfly4_cur;
         bfly4_tail_q <= bfly4_last_q;
@@ -359,14 +363,18 @@ module mbp_vseq_step
         end else if (bfly4_retire_q != '0) begin
           bfly4_retire_q <= bfly4_retire_q - COUNT_W'(1);
         end
+        for (int unsigned k = 0; k < EARLY_W; k++) begin
+          bfly4_late_q[k] <= (decide && step_last && bfly4_cur) ||
+                             (bfly4_retire_q >= COUNT_W'(UPDATE_LAT + 2 + k));
+        end
       end
     end
 
-    assign bfly4_tail_o   = bfly4_tail_q;
-    assign bfly4_retire_o = bfly4_retire_q;
+    assign bfly4_tail_o = bfly4_tail_q;
+    assign bfly4_late_o = bfly4_late_q;
   end else begin : g_no_bfly4
-    assign bfly4_tail_o   = 1'b0;
-    assign bfly4_retire_o = '0;
+    assign bfly4_tail_o = 1'b0;
+    assign bfly4_late_o = '0;
   end
 
   always_comb begin
