@@ -33,35 +33,6 @@ bind mbp_vseq mbp_vseq_retire #(
     .retire_update_pc_i(retire_update_pc)
 );
 
-bind mbp_vlsu mbp_vlsu_chk #(
-    .LANES       (LANES),
-    .MAC_OPERANDS(MAC_OPERANDS)
-) u_vlsu_chk (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .flush_i     (flush_i),
-    .step_valid_i(step_i.valid),
-    .a_req_i     (port_a.req),
-    .a_open_i    (port_a.open),
-    .a_desc_i    (port_a.desc),
-    .a_count_i   (port_a.count),
-    .a_refused_i (port_a.refused),
-    .a_rvalid_i  (port_a.rvalid),
-    .b_rvalid_i  (port_b.rvalid),
-    .b_rcount_i  (port_b.rcount),
-    .b_req_i     (port_b.req),
-    .b_open_i    (port_b.open),
-    .b_desc_i    (port_b.desc),
-    .b_count_i   (port_b.count),
-    .s_req_i     (port_s.req),
-    .s_open_i    (port_s.open),
-    .s_desc_i    (port_s.desc),
-    .s_count_i   (port_s.count),
-    .capture_i   (capture),
-    .lane_a_i    (lane_a_o),
-    .lane_b_i    (lane_b_o)
-);
-
 bind mbp_calu mbp_calu_chk u_calu_chk (
     .clk_i(clk_i),
     .rst_ni(rst_ni),

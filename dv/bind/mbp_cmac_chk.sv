@@ -15,6 +15,8 @@ module mbp_cmac_chk
     input logic [2:0] dump_count_i,
     input logic [2:0] element_count_i,
     input logic       element_bfly_i,
+    input logic       quad_valid_i,
+    input logic [2:0] quad_count_i,
 
     // Lane loads and accumulator controls
     input logic                 lane_valid_i,
@@ -25,6 +27,8 @@ module mbp_cmac_chk
     input logic [MAC_LANES-1:0] active_1_i,
     input logic                 bfly_0_i,
     input logic                 twiddle_ready_i,
+    input logic                 quad_0_i,
+    input logic                 quad_twiddle_ready_i,
 
     // Overflow flags
     input logic [MAC_LANES-1:0] acc_ovf_i,
@@ -46,8 +50,18 @@ module mbp_cmac_chk
   // Store stream
   // ==========================================================================
   one_store_source :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(element_valid_i && dump_valid_i))
-  else $error("cmac: element results and dump results in one cycle");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {element_valid_i, dump_valid_i, quad_valid_i}
+  ))
+  else
+    $error(
+        "cmac: %0d result sources in one cycle",
+        32'(element_valid_i) + 32'(dump_valid_i) + 32'(quad_valid_i)
+    );
+
+  quad_four_results :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quad_valid_i |-> quad_count_i == 3'd4)
+  else $error("cmac: radix-4 butterfly store of %0d results", quad_count_i);
 
   dump_one_result :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dump_valid_i |-> dump_count_i == 3'd1)
@@ -84,6 +98,17 @@ module mbp_cmac_chk
       twiddle_ready_i
   ))
   else $error("cmac: butterfly step without its twiddle lookup");
+
+  quad_twiddle_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_valid_i && quad_0_i |-> $past(
+      quad_twiddle_ready_i
+  ))
+  else $error("cmac: radix-4 butterfly without its twiddle lookup");
+
+  quad_all_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lane_valid_i && quad_0_i |-> active_0_i == '1)
+  else $error("cmac: radix-4 butterfly on lanes %b", active_0_i);
 
   // ==========================================================================
   // Overflow flags

@@ -10,6 +10,8 @@ bind mbp_cmac mbp_cmac_chk u_cmac_chk (
     .dump_count_i(dump_store.count),
     .element_count_i(element_store.count),
     .element_bfly_i(kind_3_q == mbp_cmac_pkg::MAC_KIND_BFLY),
+    .quad_valid_i(quad_store.valid),
+    .quad_count_i(quad_store.count),
     .lane_valid_i(lane_valid_i),
     .lane_mask_i(lane_mask_i),
     .load_1_i({
@@ -23,6 +25,8 @@ bind mbp_cmac mbp_cmac_chk u_cmac_chk (
     .active_1_i(active_1_q),
     .bfly_0_i(ctl_0.kind == mbp_cmac_pkg::MAC_KIND_BFLY),
     .twiddle_ready_i(twiddle_load),
+    .quad_0_i(ctl_0.kind == mbp_cmac_pkg::MAC_KIND_BFLY4),
+    .quad_twiddle_ready_i(quad_twiddle_load),
     .acc_ovf_i(acc_ovf_o),
     .acc_ovf_clear_i(acc_ovf_clear_i),
     .push_i(push),
@@ -53,10 +57,13 @@ bind mbp_cmac_lane mbp_cmac_lane_chk u_lane_chk (
 );
 
 bind mbp_cmac mbp_cmac_cover u_cmac_cover (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_ni),
-    .element_i(element_store.valid),
-    .bfly_i   (kind_3_q == mbp_cmac_pkg::MAC_KIND_BFLY),
-    .push_i   (u_fifo.push_i),
-    .full_i   (u_fifo.full)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .element_i     (element_store.valid),
+    .bfly_i        (kind_3_q == mbp_cmac_pkg::MAC_KIND_BFLY),
+    .quad_i        (quad_store.valid),
+    .quad_conj_i   (valid_3_q && (kind_3_q == mbp_cmac_pkg::MAC_KIND_BFLY4) && conj_3_q),
+    .quad_lane_i   (lane_valid_i && (ctl_0.kind == mbp_cmac_pkg::MAC_KIND_BFLY4)),
+    .push_i        (u_fifo.push_i),
+    .full_i        (u_fifo.full)
 );

@@ -4,6 +4,7 @@
 
 module mbp_vlsu_chk
   import mbp_pkg::*;
+  import mbp_vseq_pkg::*;
 #(
     parameter int unsigned LANES = ALU_LANES,
     parameter bit MAC_OPERANDS = 1'b0
@@ -31,7 +32,20 @@ module mbp_vlsu_chk
     input logic               capture_i,
 
     input logic [    LANES-1:0][SAMPLE_W-1:0] lane_a_i,
-    input logic [SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_b_i
+    input logic [SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_b_i,
+
+    // Radix-4 operand map
+    input logic   [SUBBLOCKS/2-1:0][SAMPLE_W-1:0] lane_c_i,
+    input logic                                   lane_valid_i,
+    input vstep_t                                 lane_step_i,
+    input logic   [      LANES-1:0]               lane_mask_i,
+    input logic   [  SUBBLOCKS-1:0][SAMPLE_W-1:0] a_rdata_i,
+    input logic   [  SUBBLOCKS-1:0][SAMPLE_W-1:0] b_rdata_i,
+    input logic   [            2:0][SAMPLE_W-1:0] twiddle_i,
+    input logic                                   quad_cap_i,
+    input logic   [     VLEN_W-1:0]               quad_index_i,
+    input logic                                   quad_first_i,
+    input logic                                   quad_second_i
 );
 
   // ==========================================================================
@@ -56,6 +70,7 @@ module mbp_vlsu_chk
   // ==========================================================================
   function automatic int unsigned allowed(input stream_desc_t desc);
     if (desc.mode == AMODE_BITREV) return 1;
+    if (desc.mode == amode_e'(2'd3)) return 2;
     if (desc.stride[0]) return 4;
     if (desc.stride[1]) return 2;
     return 1;
@@ -107,7 +122,7 @@ module mbp_vlsu_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
         lane_a_i[l]
     ) |-> $past(
-        a_rvalid_i
+        a_rvalid_i || quad_second_i
     ))
     else $error("vlsu: A lane %0d changed without read data", l);
   end
@@ -121,7 +136,7 @@ module mbp_vlsu_chk
       assert property (@(posedge clk_i) disable iff (!rst_ni) $changed(
           lane_b_i[i]
       ) |-> $past(
-          a_rvalid_i
+          a_rvalid_i || quad_second_i
       ))
       else $error("vlsu: MAC B lane %0d changed without read data", i);
     end else begin : g_alu
@@ -133,6 +148,64 @@ module mbp_vlsu_chk
       ))
       else $error("vlsu: B lane %0d changed without an element of B read data", i);
     end
+  end
+
+  // ==========================================================================
+  // Radix-4 operands
+  // ==========================================================================
+  if (MAC_OPERANDS) begin : g_quad
+    // The pair's second step is captured right after its first
+    quad_pair_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) quad_first_i |-> $past(
+        quad_cap_i && !quad_index_i[0]
+    ) && ($past(
+        quad_index_i
+    ) + VLEN_W'(1) == quad_index_i))
+    else $error("vlsu: radix-4 pair's second step without its first");
+
+    // No step of another operation is captured beside the last pair's second
+    // butterfly
+    quad_second_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        quad_second_i |-> !(capture_i && !quad_cap_i))
+    else $error("vlsu: step of another operation beside a radix-4 second butterfly");
+
+    quad_all_lanes :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_valid_i && (lane_step_i.op == 7'(MAC_BFLY4)) |-> lane_mask_i == '1)
+    else $error("vlsu: radix-4 butterfly on lanes %b", lane_mask_i);
+
+    // Butterfly n: x1 and x3 from the second step, x0 and x2 from the first,
+    // which arrived one cycle earlier
+    quad_first_operands :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) quad_first_i |=> (lane_a_i[1] == $past(
+        a_rdata_i[0]
+    )) && (lane_a_i[3] == $past(
+        b_rdata_i[0]
+    )) && (lane_a_i[2] == $past(
+        b_rdata_i[0], 2
+    )) && (lane_c_i[0] == $past(
+        a_rdata_i[0], 2
+    )) && (lane_b_i[3:1] == $past(
+        twiddle_i
+    )))
+    else $error("vlsu: radix-4 first butterfly of a pair with wrong operands");
+
+    // Butterfly n+1 a cycle later: x1 and x3 held for one cycle, x0 and x2
+    // for two
+    quad_second_operands :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) quad_second_i |=> (lane_a_i[1] == $past(
+        a_rdata_i[1], 2
+    )) && (lane_a_i[3] == $past(
+        b_rdata_i[1], 2
+    )) && (lane_a_i[2] == $past(
+        b_rdata_i[1], 3
+    )) && (lane_c_i[0] == $past(
+        a_rdata_i[1], 3
+    )) && (lane_b_i[3:1] == $past(
+        twiddle_i
+    )))
+    else $error("vlsu: radix-4 second butterfly of a pair with wrong operands");
   end
 
 endmodule

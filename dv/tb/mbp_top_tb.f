@@ -16,6 +16,7 @@ dv/bind/mbp_vlsu_chk.sv
 dv/bind/mbp_calu_chk.sv
 dv/bind/mbp_vseq_cover.sv
 dv/bind/mbp_alu_bind.sv
+dv/bind/mbp_vlsu_bind.sv
 dv/bind/mbp_alu_steps.sv
 dv/bind/mbp_cmac_chk.sv
 dv/bind/mbp_cmac_lane_chk.sv

@@ -8,7 +8,8 @@ import math
 from pathlib import Path
 
 POINTS = 1024
-ENTRIES = POINTS // 2
+# W(3k) of a radix-4 butterfly reaches k = 765
+ENTRIES = 3 * POINTS // 4
 FULL_SCALE = 32768
 
 
@@ -36,10 +37,10 @@ def module_text():
         "",
         "module mbp_cmac_twiddle",
         "  import mbp_pkg::*;",
-        "  import mbp_vseq_pkg::*;",
+        "  import mbp_cmac_pkg::*;",
         "(",
-        "    input  logic [TWIDDLE_AW-1:0] index_i,",
-        "    output logic [  SAMPLE_W-1:0] twiddle_o",
+        "    input  logic [TWIDDLE_ROM_AW-1:0] index_i,",
+        "    output logic [      SAMPLE_W-1:0] twiddle_o",
         ");",
         "",
         "  // W(k) = (cos(2 pi k / 1024), -sin(2 pi k / 1024)) in Q15, I in the upper half",
@@ -47,7 +48,7 @@ def module_text():
         "    case (index_i)",
     ]
     for k in range(ENTRIES):
-        lines.append(f"      TWIDDLE_AW'({k}): twiddle_o = 32'h{word(k):08x};")
+        lines.append(f"      TWIDDLE_ROM_AW'({k}): twiddle_o = 32'h{word(k):08x};")
     lines += [
         "      default: twiddle_o = '0;",
         "    endcase",

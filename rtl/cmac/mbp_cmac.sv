@@ -27,7 +27,7 @@ module mbp_cmac
 
     // Butterfly A operands, and the twiddles for the load path one cycle ahead
     input  logic [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] lane_bfly_a_i,
-    output logic [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] twiddle_o,
+    output logic [TWIDDLE_READS-1:0][SAMPLE_W-1:0] twiddle_o,
 
     // Element results and dump results toward the S port
     output vstore_t store_o,
@@ -64,14 +64,25 @@ module mbp_cmac
   // Read by the bound checker without the butterfly
   /* verilator lint_off UNUSEDSIGNAL */
   logic twiddle_load;
+  logic quad_twiddle_load;
   /* verilator lint_on UNUSEDSIGNAL */
 
   if (HAS_BUTTERFLY) begin : g_twiddle
     localparam int unsigned LOOKUP_DEPTH = BANK_READ_LATENCY + 1;
 
-    logic [BFLY_PER_STEP-1:0][TWIDDLE_AW-1:0] index_next;
-    logic [ LOOKUP_DEPTH-1:0]                 index_valid_q;
-    logic [BFLY_PER_STEP-1:0][TWIDDLE_AW-1:0] index_q       [LOOKUP_DEPTH];
+    logic [ BFLY_PER_STEP-1:0][TWIDDLE_AW-1:0] index_next;
+    logic [     BFLY4_K_W-1:0]                 quad_number;
+    logic [     BFLY4_K_W-1:0]                 quad_reversed;
+    logic [     BFLY4_K_W-1:0]                 quad_keep;
+    logic                                      quad_k_valid_q;
+    logic [     BFLY4_K_W-1:0]                 quad_k_q;
+    logic [    TWIDDLE_AW-1:0]                 quad_double;
+    logic [TWIDDLE_ROM_AW-1:0]                 quad_triple;
+    logic [  LOOKUP_DEPTH-1:0]                 index_valid_q;
+    logic [  LOOKUP_DEPTH-1:0]                 quad_valid_q;
+    logic [ BFLY_PER_STEP-1:0][TWIDDLE_AW-1:0] index_q        [LOOKUP_DEPTH];
+    logic [TWIDDLE_ROM_AW-1:0]                 third_q        [LOOKUP_DEPTH];
+    logic [ TWIDDLE_READS-1:0][  SAMPLE_W-1:0] rom_word;
 
     // k = rev_s(n mod 2^s) x 2^(9-s) keeps the top s bits of the 9-bit reversal
     always_comb begin
@@ -87,38 +98,83 @@ module mbp_cmac
       end
     end
 
+    // Radix-4 k = rev_s((n0 + g) mod 2^s) x 2^(8-s) on 8 bits. The step's
+    // own butterfly g is formed a cycle later than a radix-2 step's lanes, so
+    // k enters the lookup one cycle late, and 2k and 3k are formed there.
+    always_comb begin
+      quad_number = step_i.bfly_base[BFLY4_K_W-1:0] + step_i.index[BFLY4_K_W-1:0];
+      for (int unsigned i = 0; i < BFLY4_K_W; i++) begin
+        quad_reversed[i] = quad_number[BFLY4_K_W-1-i];
+      end
+      quad_keep = ~((BFLY4_K_W'(1) << (VOPND_STAGE_W'(BFLY4_K_W) -
+                                       step_i.operand[VOPND_STAGE_W-1:0])) - BFLY4_K_W'(1));
+    end
+
+    always_ff @(posedge clk_i) begin
+      quad_k_q <= quad_reversed & quad_keep;
+    end
+
+    assign quad_double = {quad_k_q, 1'b0};
+    assign quad_triple = TWIDDLE_ROM_AW'(quad_k_q) + TWIDDLE_ROM_AW'(quad_double);
+
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
-        index_valid_q <= '0;
+        quad_k_valid_q <= 1'b0;
+        index_valid_q  <= '0;
+        quad_valid_q   <= '0;
       end else begin
+        quad_k_valid_q <= step_i.valid && !flush_i && (step_i.op == 7'(MAC_BFLY4));
         index_valid_q <= {
           index_valid_q[LOOKUP_DEPTH-2:0], step_i.valid && !flush_i && (step_i.op == 7'(MAC_BFLY))
         };
+        quad_valid_q <= {quad_valid_q[LOOKUP_DEPTH-2:0], quad_k_valid_q && !flush_i};
       end
     end
 
+    // A radix-2 step and a radix-4 k never enter in one cycle, because the
+    // start rule puts a cycle between operations
     always_ff @(posedge clk_i) begin
-      index_q[0] <= index_next;
-      for (int unsigned i = 1; i < LOOKUP_DEPTH; i++) index_q[i] <= index_q[i-1];
+      if (quad_k_valid_q) begin
+        index_q[0] <= {quad_double, TWIDDLE_AW'(quad_k_q)};
+      end else begin
+        index_q[0] <= index_next;
+      end
+      third_q[0] <= quad_triple;
+      for (int unsigned i = 1; i < LOOKUP_DEPTH; i++) begin
+        index_q[i] <= index_q[i-1];
+        third_q[i] <= third_q[i-1];
+      end
     end
 
-    for (genvar b = 0; b < BFLY_PER_STEP; b++) begin : g_rom
+    for (genvar r = 0; r < TWIDDLE_READS; r++) begin : g_rom
+      logic [TWIDDLE_ROM_AW-1:0] rom_index;
+
+      // The first two reads stay below 512, so their upper ROM entries fold away
+      if (r < BFLY_PER_STEP) begin : g_low
+        assign rom_index = TWIDDLE_ROM_AW'(index_q[LOOKUP_DEPTH-1][r]);
+      end else begin : g_high
+        assign rom_index = third_q[LOOKUP_DEPTH-1];
+      end
+
       mbp_cmac_twiddle u_rom (
-          .index_i  (index_q[LOOKUP_DEPTH-1][b]),
-          .twiddle_o(twiddle_o[b])
+          .index_i  (rom_index),
+          .twiddle_o(rom_word[r])
       );
     end
 
-    assign twiddle_load = index_valid_q[LOOKUP_DEPTH-1];
+    assign twiddle_o         = rom_word;
+    assign twiddle_load      = index_valid_q[LOOKUP_DEPTH-1];
+    assign quad_twiddle_load = quad_valid_q[LOOKUP_DEPTH-1];
   end else begin : g_no_twiddle
     // The step record feeds only the twiddle lookup
     /* verilator lint_off UNUSEDSIGNAL */
     vstep_t step_unused;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign step_unused  = step_i;
-    assign twiddle_o    = '0;
-    assign twiddle_load = 1'b0;
+    assign step_unused       = step_i;
+    assign twiddle_o         = '0;
+    assign twiddle_load      = 1'b0;
+    assign quad_twiddle_load = 1'b0;
   end
 
   // ==========================================================================
@@ -127,7 +183,8 @@ module mbp_cmac
 
   // The load path holds the multiplier operands, so the products start from
   // registers. Lanes 2b and 2b+1 both form butterfly b, one with the sum, one
-  // with the difference.
+  // with the difference. A radix-4 butterfly multiplies x1, x2 and x3 in
+  // lanes 1 to 3, and lanes 0 and 2 both take its x0.
   mac_ctl_t                               ctl_0;
   logic     [MAC_LANES-1:0]               active_0;
   logic     [MAC_LANES-1:0][SAMPLE_W-1:0] operand_a;
@@ -139,6 +196,7 @@ module mbp_cmac
     for (int unsigned l = 0; l < MAC_LANES; l++) begin
       operand_a[l] = lane_a_i[l];
       if (HAS_BUTTERFLY && (ctl_0.kind == MAC_KIND_BFLY)) operand_a[l] = lane_bfly_a_i[l/2];
+      if (HAS_BUTTERFLY && (ctl_0.kind == MAC_KIND_BFLY4)) operand_a[l] = lane_bfly_a_i[0];
     end
   end
 
@@ -154,6 +212,7 @@ module mbp_cmac
   mac_ctl_t                  ctl_2_q;
   /* verilator lint_on UNUSEDSIGNAL */
   mac_kind_e                 kind_3_q;
+  logic                      conj_3_q;
   vstep_t                    step_1_q;
   vstep_t                    step_2_q;
   vstep_t                    step_3_q;
@@ -201,6 +260,7 @@ module mbp_cmac
     end
     if (valid_2_q) begin
       kind_3_q <= ctl_2_q.kind;
+      conj_3_q <= ctl_2_q.conj;
       step_3_q <= step_2_q;
     end
   end
@@ -208,16 +268,23 @@ module mbp_cmac
   // ==========================================================================
   // Lanes
   // ==========================================================================
-  acc_t [MAC_LANES-1:0]               acc_re;
-  acc_t [MAC_LANES-1:0]               acc_im;
-  logic [MAC_LANES-1:0]               lane_ovf;
-  logic [MAC_LANES-1:0][   MAG_W-1:0] magnitude;
-  logic [MAC_LANES-1:0][SAMPLE_W-1:0] result;
+  acc_t  [MAC_LANES-1:0]               acc_re;
+  acc_t  [MAC_LANES-1:0]               acc_im;
+  logic  [MAC_LANES-1:0]               lane_ovf;
+  logic  [MAC_LANES-1:0][   MAG_W-1:0] magnitude;
+  logic  [MAC_LANES-1:0][SAMPLE_W-1:0] result;
+  wide_t [MAC_LANES-1:0]               term_re;
+  wide_t [MAC_LANES-1:0]               term_im;
+  wide_t [MAC_LANES-1:0]               sum_re;
+  wide_t [MAC_LANES-1:0]               sum_im;
 
   for (genvar l = 0; l < MAC_LANES; l++) begin : g_lane
+    // Lane 0 adds t2 from lane 2, lanes 1 and 3 pair t1 and t3
+    localparam int unsigned PEER = (l == 0) ? 2 : (l == 1) ? 3 : (l == 3) ? 1 : 0;
+
     mbp_cmac_lane #(
         .HAS_BUTTERFLY(HAS_BUTTERFLY),
-        .ODD_LANE     (l % 2 == 1)
+        .LANE         (l)
     ) u_lane (
         .clk_i       (clk_i),
         .load_1_i    (lane_valid_i && active_0[l]),
@@ -227,7 +294,12 @@ module mbp_cmac
         .load_2_i    (valid_1_q && active_1_q[l]),
         .ctl_2_i     (ctl_1_q),
         .load_3_i    (valid_2_q && active_2_q[l]),
-        .bfly_3_i    (ctl_2_q.kind == MAC_KIND_BFLY),
+        .peer_re_i   (term_re[PEER]),
+        .peer_im_i   (term_im[PEER]),
+        .term_re_o   (term_re[l]),
+        .term_im_o   (term_im[l]),
+        .sum_re_o    (sum_re[l]),
+        .sum_im_o    (sum_im[l]),
         .acc_enable_i(acc_enable_q[l]),
         .acc_clear_i (acc_clear_q),
         .acc_re_o    (acc_re[l]),
@@ -254,13 +326,98 @@ module mbp_cmac
 
   always_comb begin
     element_store       = '0;
-    element_store.valid = valid_3_q && step_3_q.store;
+    element_store.valid = valid_3_q && step_3_q.store && (kind_3_q != MAC_KIND_BFLY4);
     element_store.open  = step_3_q.first;
     element_store.count = (kind_3_q == MAC_KIND_BFLY) ? step_3_q.count << 1 : step_3_q.count;
     element_store.pc    = step_3_q.pc;
     element_store.bank  = step_3_q.bank_s;
     element_store.desc  = step_3_q.desc_s;
     element_store.data  = result;
+  end
+
+  // ==========================================================================
+  // Radix-4 second additions and quarter scaling
+  // ==========================================================================
+  vstore_t quad_store;
+
+  if (HAS_BUTTERFLY) begin : g_quad_out
+    logic                                 valid_4_q;
+    // Only the store fields of the step are read
+    /* verilator lint_off UNUSEDSIGNAL */
+    vstep_t                               step_4_q;
+    /* verilator lint_on UNUSEDSIGNAL */
+    wide_t  [SUBBLOCKS-1:0]               out_re_q;
+    wide_t  [SUBBLOCKS-1:0]               out_im_q;
+    wide_t  [SUBBLOCKS-1:0]               out_re;
+    wide_t  [SUBBLOCKS-1:0]               out_im;
+    logic   [SUBBLOCKS-1:0][SAMPLE_W-1:0] rounded;
+
+    // sat16(rnd(value / 2^17)), round half to even
+    function automatic part_t quarter(input wide_t value);
+      logic signed [WIDE_W-BFLY4_SHIFT:0] scaled;
+      logic                               up;
+      up = value[BFLY4_SHIFT-1] && ((value[BFLY4_SHIFT-2:0] != '0) || value[BFLY4_SHIFT]);
+      scaled = (WIDE_W - BFLY4_SHIFT + 1)'(value >>> BFLY4_SHIFT) + (WIDE_W - BFLY4_SHIFT + 1)'(up);
+      if (scaled > (WIDE_W - BFLY4_SHIFT + 1)'(32767)) return part_t'(32767);
+      if (scaled < -(WIDE_W - BFLY4_SHIFT + 1)'(32768)) return part_t'(-32768);
+      return scaled[IQ_W-1:0];
+    endfunction
+
+    // Stored order X0, X2, X1, X3 from u0, v0, u1, v1 in lanes 0 to 3.
+    // X1 = u1 - i v1 and X3 = u1 + i v1, swapped by CONJ. The sums fit in
+    // the lanes' width, so no bit is lost.
+    always_comb begin
+      out_re[0] = add_select(sum_re[0], sum_re[1], 1'b0);
+      out_im[0] = add_select(sum_im[0], sum_im[1], 1'b0);
+      out_re[1] = add_select(sum_re[0], sum_re[1], 1'b1);
+      out_im[1] = add_select(sum_im[0], sum_im[1], 1'b1);
+      out_re[2] = add_select(sum_re[2], sum_im[3], conj_3_q);
+      out_im[2] = add_select(sum_im[2], sum_re[3], !conj_3_q);
+      out_re[3] = add_select(sum_re[2], sum_im[3], !conj_3_q);
+      out_im[3] = add_select(sum_im[2], sum_re[3], conj_3_q);
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        valid_4_q <= 1'b0;
+      end else begin
+        valid_4_q <= valid_3_q && (kind_3_q == MAC_KIND_BFLY4);
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (valid_3_q && (kind_3_q == MAC_KIND_BFLY4)) begin
+        step_4_q <= step_3_q;
+        out_re_q <= out_re;
+        out_im_q <= out_im;
+      end
+    end
+
+    for (genvar i = 0; i < SUBBLOCKS; i++) begin : g_round
+      assign rounded[i] = {quarter(out_re_q[i]), quarter(out_im_q[i])};
+    end
+
+    always_comb begin
+      quad_store       = '0;
+      quad_store.valid = valid_4_q && step_4_q.store;
+      quad_store.open  = step_4_q.first;
+      quad_store.count = 3'(SUBBLOCKS);
+      quad_store.pc    = step_4_q.pc;
+      quad_store.bank  = step_4_q.bank_s;
+      quad_store.desc  = step_4_q.desc_s;
+      quad_store.data  = rounded;
+    end
+  end else begin : g_no_quad_out
+    // The stage 3 sums and the conjugate flag serve only the radix-4 path
+    /* verilator lint_off UNUSEDSIGNAL */
+    wide_t sum_unused;
+    logic  conj_unused;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign sum_unused  = sum_re[0] ^ sum_im[0] ^ sum_re[1] ^ sum_im[1] ^ sum_re[2] ^ sum_im[2] ^
+                         sum_re[3] ^ sum_im[3];
+    assign conj_unused = conj_3_q;
+    assign quad_store = '0;
   end
 
   // ==========================================================================
@@ -280,7 +437,7 @@ module mbp_cmac
 
   // Element results and dumps never meet, because the start rule keeps
   // stores of successive operations apart on the S port
-  assign store_o = dump_store.valid ? dump_store : element_store;
+  assign store_o = dump_store.valid ? dump_store : quad_store.valid ? quad_store : element_store;
 
   // ==========================================================================
   // Search and result FIFO

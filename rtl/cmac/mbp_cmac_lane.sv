@@ -6,8 +6,8 @@ module mbp_cmac_lane
   import mbp_pkg::*;
   import mbp_cmac_pkg::*;
 #(
-    parameter bit HAS_BUTTERFLY = 1'b1,
-    parameter bit ODD_LANE      = 1'b0
+    parameter bit          HAS_BUTTERFLY = 1'b1,
+    parameter int unsigned LANE          = 0
 ) (
     input logic clk_i,
 
@@ -21,9 +21,16 @@ module mbp_cmac_lane
     input logic     load_2_i,
     input mac_ctl_t ctl_2_i,
     input logic     load_3_i,
-    input logic     bfly_3_i,
+    input wide_t    peer_re_i,
+    input wide_t    peer_im_i,
     input logic     acc_enable_i,
     input logic     acc_clear_i,
+
+    // Stage 2 term toward the other lanes, stage 3 sum toward the 4-point DFT
+    output wide_t term_re_o,
+    output wide_t term_im_o,
+    output wide_t sum_re_o,
+    output wide_t sum_im_o,
 
     output acc_t                acc_re_o,
     output acc_t                acc_im_o,
@@ -208,6 +215,8 @@ module mbp_cmac_lane
   end
 
   assign magnitude_o = value_re_q[MAG_W-1:0];
+  assign term_re_o   = value_re_q;
+  assign term_im_o   = value_im_q;
 
   // ==========================================================================
   // Stage 3 accumulator
@@ -250,30 +259,59 @@ module mbp_cmac_lane
   wide_t out_im_q;
 
   if (HAS_BUTTERFLY) begin : g_butterfly
+    localparam bit ODD_LANE = (LANE % 2 == 1);
+
+    logic  bfly;
+    logic  quad;
+    logic  first_half_q;
+    logic  first_value_q;
+    logic  first_peer_q;
+    logic  second_peer_q;
+    logic  subtract_q;
     wide_t half_re;
     wide_t half_im;
+    wide_t first_re;
+    wide_t first_im;
+    wide_t second_re;
+    wide_t second_im;
+
+    // One adder serves every operation. Radix-2 lanes give S[2n] = A + t in
+    // even lanes and S[2n+1] = A - t in odd lanes. The radix-4 first
+    // additions are u0 = a + t2 in lane 0 and u1 = a - t2 in lane 2, both
+    // from x0, and v0 = t1 + t3 in lane 1 and v1 = t1 - t3 in lane 3. The
+    // operand selects are decoded a stage early to keep them off the adder.
+    assign bfly = (ctl_2_i.kind == MAC_KIND_BFLY);
+    assign quad = (ctl_2_i.kind == MAC_KIND_BFLY4);
+
+    always_ff @(posedge clk_i) begin
+      if (load_2_i) begin
+        first_half_q  <= bfly || (quad && !ODD_LANE);
+        first_value_q <= quad && (LANE == 1);
+        first_peer_q  <= quad && (LANE == 3);
+        second_peer_q <= quad && (LANE < 2);
+        subtract_q    <= quad ? (LANE >= 2) : bfly && ODD_LANE;
+      end
+    end
 
     assign half_re = wide_t'(re_of(a_2_q)) <<< (RESULT_SHIFT - 1);
     assign half_im = wide_t'(im_of(a_2_q)) <<< (RESULT_SHIFT - 1);
-
-    // Even lanes give S[2n] = A + t, odd lanes S[2n+1] = A - t
-    always_comb begin
-      out_re = value_re_q;
-      out_im = value_im_q;
-      if (bfly_3_i) begin
-        out_re = ODD_LANE ? half_re - value_re_q : half_re + value_re_q;
-        out_im = ODD_LANE ? half_im - value_im_q : half_im + value_im_q;
-      end
-    end
+    assign first_re  = (half_re & {WIDE_W{first_half_q}}) | (value_re_q & {WIDE_W{first_value_q}}) |
+                       (peer_re_i & {WIDE_W{first_peer_q}});
+    assign first_im  = (half_im & {WIDE_W{first_half_q}}) | (value_im_q & {WIDE_W{first_value_q}}) |
+                       (peer_im_i & {WIDE_W{first_peer_q}});
+    assign second_re = second_peer_q ? peer_re_i : value_re_q;
+    assign second_im = second_peer_q ? peer_im_i : value_im_q;
+    assign out_re = add_select(first_re, second_re, subtract_q);
+    assign out_im = add_select(first_im, second_im, subtract_q);
   end else begin : g_no_butterfly
-    // The butterfly operand is unused without the butterfly
+    // The butterfly operand and the peer term are unused without the butterfly
     /* verilator lint_off UNUSEDSIGNAL */
-    logic [SAMPLE_W-1:0] a_unused;
-    logic                bfly_unused;
+    logic  [SAMPLE_W-1:0] a_unused;
+    wide_t                peer_unused;
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign a_unused    = a_2_q;
-    assign bfly_unused = bfly_3_i;
+    assign peer_unused = peer_re_i ^ peer_im_i;
     assign out_re      = value_re_q;
     assign out_im      = value_im_q;
   end
@@ -289,5 +327,7 @@ module mbp_cmac_lane
   // Stage 4 rounding and saturation
   // ==========================================================================
   assign result_o = {round_sat(out_re_q), round_sat(out_im_q)};
+  assign sum_re_o = out_re_q;
+  assign sum_im_o = out_im_q;
 
 endmodule

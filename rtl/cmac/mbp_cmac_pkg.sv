@@ -17,6 +17,13 @@ package mbp_cmac_pkg;
   localparam int unsigned INDEX_W = OFFSET_W;
   localparam int unsigned FIFO_LEVEL_W = $clog2(RESULT_FIFO_DEPTH) + 1;
 
+  // Radix-4 butterflies: W(k), W(2k) and W(3k) of one butterfly per cycle,
+  // k below 256, and one quarter scaling on top of the Q15 twiddles
+  localparam int unsigned TWIDDLE_ROM_AW = 10;
+  localparam int unsigned TWIDDLE_READS = 3;
+  localparam int unsigned BFLY4_K_W = 8;
+  localparam int unsigned BFLY4_SHIFT = RESULT_SHIFT + 1;
+
   typedef logic signed [IQ_W-1:0] part_t;
   typedef logic signed [PROD_W-1:0] prod_t;
   typedef logic signed [TERM_W-1:0] term_t;
@@ -45,6 +52,25 @@ package mbp_cmac_pkg;
     low_prod_t  low;
   } split_prod_t;
 
+  // a + b or a - b as a carry-select add. A carry-in rides in an extra low
+  // bit of both operands, so each half is a single add, and the upper half
+  // with carry is its own adder rather than an increment of the other.
+  localparam int unsigned SELECT_LOW_W = WIDE_W / 2;
+  localparam int unsigned SELECT_HIGH_W = WIDE_W - SELECT_LOW_W;
+
+  function automatic wide_t add_select(input wide_t a, input wide_t b, input logic subtract);
+    wide_t                     operand;
+    logic  [ SELECT_LOW_W+1:0] low;
+    logic  [SELECT_HIGH_W-1:0] high;
+    logic  [SELECT_HIGH_W-1:0] high_carried;
+    operand = subtract ? ~b : b;
+    low = {1'b0, a[SELECT_LOW_W-1:0], subtract} + {1'b0, operand[SELECT_LOW_W-1:0], subtract};
+    high = a[WIDE_W-1:SELECT_LOW_W] + operand[WIDE_W-1:SELECT_LOW_W];
+    high_carried = SELECT_HIGH_W'(({a[WIDE_W-1:SELECT_LOW_W], 1'b1} +
+                                   {operand[WIDE_W-1:SELECT_LOW_W], 1'b1}) >> 1);
+    return {low[SELECT_LOW_W+1] ? high_carried : high, low[SELECT_LOW_W:1]};
+  endfunction
+
   // ==========================================================================
   // Lane controls, decoded once from the operation
   // ==========================================================================
@@ -54,7 +80,8 @@ package mbp_cmac_pkg;
     MAC_KIND_MAG2   = 3'd2,
     MAC_KIND_SEARCH = 3'd3,
     MAC_KIND_BFLY   = 3'd4,
-    MAC_KIND_COPY   = 3'd5
+    MAC_KIND_COPY   = 3'd5,
+    MAC_KIND_BFLY4  = 3'd6
   } mac_kind_e;
 
   typedef struct packed {

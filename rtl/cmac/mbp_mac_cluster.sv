@@ -39,7 +39,6 @@ module mbp_mac_cluster
   logic        [    MAC_LANES-1:0][SAMPLE_W-1:0] lane_a;
   logic        [    SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_b;
   logic        [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] lane_bfly_a;
-  logic        [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] twiddle;
   vstore_t                                       store;
 
   // ==========================================================================
@@ -69,6 +68,9 @@ module mbp_mac_cluster
   assign no_code.present = 1'b0;
   assign no_code.chip    = '0;
 
+  // W(k), W(2k) and W(3k) of a radix-4 butterfly
+  logic [mbp_cmac_pkg::TWIDDLE_READS-1:0][SAMPLE_W-1:0] twiddle;
+
   mbp_vseq #(
       .IS_MAC    (1'b1),
       .STORE_LAT (MAC_STORE_LAT),
@@ -93,7 +95,8 @@ module mbp_mac_cluster
 
   mbp_vlsu #(
       .LANES       (MAC_LANES),
-      .MAC_OPERANDS(1'b1)
+      .MAC_OPERANDS(1'b1),
+      .HAS_BFLY4   (HAS_BUTTERFLY)
   ) u_vlsu (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),

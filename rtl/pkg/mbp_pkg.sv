@@ -380,7 +380,8 @@ package mbp_pkg;
     MAC_MAG2   = 7'd2,
     MAC_SEARCH = 7'd3,
     MAC_BFLY   = 7'd4,
-    MAC_COPY   = 7'd5
+    MAC_COPY   = 7'd5,
+    MAC_BFLY4  = 7'd6
   } mac_op_e;
 
   // Modifier field in the rd slot, ALU

@@ -6,8 +6,11 @@ module mbp_vlsu
   import mbp_pkg::*;
   import mbp_vseq_pkg::*;
 #(
-    parameter int unsigned LANES        = ALU_LANES,
-    parameter bit          MAC_OPERANDS = 1'b0
+    parameter int unsigned LANES         = ALU_LANES,
+    parameter bit          MAC_OPERANDS  = 1'b0,
+    // Radix-4 operand map, and W(k), W(2k) and W(3k) of its butterfly
+    parameter bit          HAS_BFLY4     = MAC_OPERANDS,
+    parameter int unsigned TWIDDLE_READS = 3
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -32,7 +35,7 @@ module mbp_vlsu
 
     // Butterfly twiddles in, their A operands out (MAC operand map only)
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] twiddle_i,
+    input  logic [TWIDDLE_READS-1:0][SAMPLE_W-1:0] twiddle_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] lane_c_o,
 
@@ -168,22 +171,43 @@ module mbp_vlsu
 
   // Lanes load only for the elements of a step, so idle lanes keep their value.
   // With the MAC operand map the lanes hold the multiplier operands: A and B,
-  // A twice for MAG2 and SEARCH, and B with its twiddle for butterfly b in
-  // lanes 2b and 2b+1.
-  logic                           capture;
-  logic                           mac_square;
-  logic                           mac_bfly;
-  logic [LANES-1:0]               load_a;
-  logic [ HALF-1:0]               load_b;
-  logic [LANES-1:0]               mask_next;
-  logic [LANES-1:0][SAMPLE_W-1:0] next_a;
-  logic [ HALF-1:0][SAMPLE_W-1:0] next_b;
+  // A twice for MAG2 and SEARCH, B with its twiddle for butterfly b in lanes
+  // 2b and 2b+1, and x1, x2 and x3 of a radix-4 butterfly with their twiddles
+  // in lanes 1 to 3.
+  logic                              capture;
+  logic                              mac_square;
+  logic                              mac_bfly;
+  logic                              quad_capture;
+  logic                              quad_first;
+  logic                              quad_second_q;
+  logic                              lane_load;
+  // Radix-4 holding registers, unused in the ALU cluster
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  HALF/2-1:0][SAMPLE_W-1:0] hold_x0_q;
+  logic [  HALF/2-1:0][SAMPLE_W-1:0] hold_x2_q;
+  logic [SAMPLE_W-1:0]               hold_x1_q;
+  logic [SAMPLE_W-1:0]               hold_x3_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [   LANES-1:0]               load_a;
+  logic [    HALF-1:0]               load_b;
+  logic [   LANES-1:0]               mask_next;
+  logic [   LANES-1:0][SAMPLE_W-1:0] next_a;
+  logic [    HALF-1:0][SAMPLE_W-1:0] next_b;
 
   // Data arriving in the fault cycle is still taken
   assign capture = step_3_q.valid;
   assign mac_square = MAC_OPERANDS &&
                       ((step_3_q.op == 7'(MAC_MAG2)) || (step_3_q.op == 7'(MAC_SEARCH)));
   assign mac_bfly = MAC_OPERANDS && (step_3_q.op == 7'(MAC_BFLY));
+
+  // A radix-4 pair's first step brings x0 and x2 of butterflies n and n+1,
+  // its second step x1 and x3. Butterfly n is loaded with the second step and
+  // n+1 in the next cycle, so x0 and x2 are held for two cycles and x1 and x3
+  // of n+1 for one. The second butterfly of the last pair loads after the
+  // operation's last step.
+  assign quad_capture = MAC_OPERANDS && HAS_BFLY4 && capture && (step_3_q.op == 7'(MAC_BFLY4));
+  assign quad_first = quad_capture && step_3_q.index[0];
+  assign lane_load = capture || quad_second_q;
 
   always_comb begin
     load_a    = '0;
@@ -233,25 +257,97 @@ module mbp_vlsu
         end
       end
     endcase
+
+    // Lane 0 multiplies nothing, it carries x0 in the butterfly operand
+    if (MAC_OPERANDS && (quad_capture || quad_second_q)) begin
+      load_a    = '0;
+      load_b    = '0;
+      mask_next = '1;
+      if (quad_second_q || quad_first) begin
+        for (int unsigned l = 1; l < HALF; l++) begin
+          load_a[l] = 1'b1;
+          load_b[l] = 1'b1;
+          next_b[l] = twiddle_i[l-1];
+        end
+      end
+      if (quad_second_q) begin
+        next_a[1] = hold_x1_q;
+        next_a[2] = hold_x2_q[1];
+        next_a[3] = hold_x3_q;
+      end else begin
+        next_a[1] = port_a.rdata[0];
+        next_a[2] = hold_x2_q[0];
+        next_a[3] = port_b.rdata[0];
+      end
+    end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < LANES; l++) begin
-      if (capture && load_a[l]) lane_a_o[l] <= next_a[l];
+      if (lane_load && load_a[l]) lane_a_o[l] <= next_a[l];
     end
     for (int unsigned i = 0; i < HALF; i++) begin
-      if (capture && load_b[i]) lane_b_o[i] <= next_b[i];
+      if (lane_load && load_b[i]) lane_b_o[i] <= next_b[i];
     end
   end
 
   if (MAC_OPERANDS) begin : g_bfly_a
+    vstep_t quad_step_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        quad_second_q <= 1'b0;
+      end else begin
+        quad_second_q <= quad_first;
+      end
+    end
+
     always_ff @(posedge clk_i) begin
       for (int unsigned b = 0; b < BFLY_PER_STEP; b++) begin
         if (capture && mac_bfly && (b < 32'(step_3_q.count))) lane_c_o[b] <= port_a.rdata[b];
       end
+      if (quad_second_q) begin
+        lane_c_o[0] <= hold_x0_q[1];
+      end else if (quad_first) begin
+        lane_c_o[0] <= hold_x0_q[0];
+      end
+
+      if (quad_capture && !step_3_q.index[0]) begin
+        hold_x0_q <= port_a.rdata[HALF/2-1:0];
+        hold_x2_q <= port_b.rdata[HALF/2-1:0];
+      end
+      if (quad_first) begin
+        hold_x1_q   <= port_a.rdata[1];
+        hold_x3_q   <= port_b.rdata[1];
+        quad_step_q <= step_3_q;
+      end
+    end
+
+    // Butterfly n opens the S stream when it is the operation's first. The
+    // second butterfly of a pair takes the record of the pair's second step.
+    always_ff @(posedge clk_i) begin
+      if (quad_second_q) begin
+        lane_step_o       <= quad_step_q;
+        lane_step_o.first <= 1'b0;
+      end else if (quad_first) begin
+        lane_step_o       <= step_3_q;
+        lane_step_o.first <= (step_3_q.index[VLEN_W-1:1] == '0);
+        lane_step_o.last  <= 1'b0;
+      end else if (capture) begin
+        lane_step_o <= step_3_q;
+      end
     end
   end else begin : g_no_bfly_a
-    assign lane_c_o = '0;
+    assign lane_c_o      = '0;
+    assign quad_second_q = 1'b0;
+    assign hold_x0_q     = '0;
+    assign hold_x2_q     = '0;
+    assign hold_x1_q     = '0;
+    assign hold_x3_q     = '0;
+
+    always_ff @(posedge clk_i) begin
+      if (capture) lane_step_o <= step_3_q;
+    end
   end
 
   always_ff @(posedge clk_i) begin
@@ -259,16 +355,13 @@ module mbp_vlsu
       lane_valid_o <= 1'b0;
       lane_mask_o  <= '0;
     end else begin
-      lane_valid_o <= capture;
-      if (capture) lane_mask_o <= mask_next;
+      lane_valid_o <= (capture && !quad_capture) || quad_first || quad_second_q;
+      if (lane_load) lane_mask_o <= mask_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (capture) begin
-      lane_step_o  <= step_3_q;
-      lane_codes_o <= codes_3_q;
-    end
+    if (capture) lane_codes_o <= codes_3_q;
   end
 
   // ==========================================================================

@@ -4,6 +4,9 @@
 rtl/pkg/mbp_pkg.sv
 rtl/vseq/mbp_vseq_pkg.sv
 rtl/cmac/mbp_cmac_pkg.sv
+rtl/if/mbp_bank_if.sv
+rtl/if/mbp_code_if.sv
+rtl/vlsu/mbp_vlsu.sv
 rtl/cmac/mbp_cmac_twiddle.sv
 rtl/cmac/mbp_cmac_lane.sv
 rtl/cmac/mbp_cmac_search.sv
@@ -14,4 +17,6 @@ dv/bind/mbp_cmac_chk.sv
 dv/bind/mbp_cmac_lane_chk.sv
 dv/bind/mbp_cmac_cover.sv
 dv/bind/mbp_mac_bind.sv
+dv/bind/mbp_vlsu_chk.sv
+dv/bind/mbp_vlsu_bind.sv
 dv/unit/cmac/mbp_cmac_tb.sv

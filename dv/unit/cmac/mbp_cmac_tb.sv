@@ -59,45 +59,72 @@ module mbp_cmac_tb;
     step.valid = feed_now.valid;
   end
 
-  // Operand map of the MAC load path, taken with the twiddles one cycle
-  // before the lanes see it. Idle lanes hold.
-  logic [    MAC_LANES-1:0]               lane_mask;
-  logic [    MAC_LANES-1:0][SAMPLE_W-1:0] lane_x;
-  logic [    SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_y;
-  logic [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] lane_bfly_a;
-  logic [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] twiddle;
+  // The MAC load path takes the read data of each step from ports that
+  // return the feed's words in the capture cycle, and forms the lane operands
+  // with the datapath's twiddles
+  localparam int unsigned CAPTURE = FEED_DELAY - 2;
 
-  always_ff @(posedge clk) begin
-    if (feed_q[FEED_DELAY-2].valid) begin
-      feed_t       feed;
-      int unsigned count;
-      logic        bfly;
-      logic        square;
-      feed   = feed_q[FEED_DELAY-2];
-      count  = 32'(feed.step.count);
-      bfly   = (feed.step.op == 7'(MAC_BFLY));
-      square = (feed.step.op == 7'(MAC_MAG2)) || (feed.step.op == 7'(MAC_SEARCH));
-      for (int unsigned l = 0; l < MAC_LANES; l++) begin
-        if (bfly) begin
-          lane_mask[l] <= (l / 2 < count);
-          if (l / 2 < count) begin
-            lane_x[l] <= feed.b[l/2];
-            lane_y[l] <= twiddle[l/2];
-          end
-        end else begin
-          lane_mask[l] <= (l < count);
-          if (l < count) begin
-            lane_x[l] <= feed.a[l];
-            if (square) lane_y[l] <= feed.a[l];
-            else if (feed.step.use_b) lane_y[l] <= feed.b[l];
-          end
-        end
-      end
-      for (int unsigned b = 0; b < BFLY_PER_STEP; b++) begin
-        if (bfly && (b < count)) lane_bfly_a[b] <= feed.a[b];
-      end
-    end
-  end
+  logic                                                        lane_valid;
+  vstep_t                                                      lane_step;
+  step_codes_t                                                 lane_codes;
+  logic        [                  MAC_LANES-1:0]               lane_mask;
+  logic        [                  MAC_LANES-1:0][SAMPLE_W-1:0] lane_x;
+  logic        [                  SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_y;
+  logic        [              BFLY_PER_STEP-1:0][SAMPLE_W-1:0] lane_bfly_a;
+  logic        [mbp_cmac_pkg::TWIDDLE_READS-1:0][SAMPLE_W-1:0] twiddle;
+  vstore_t                                                     load_store;
+  logic                                                        refused;
+  logic        [                    ITCM_AW-1:0]               refused_pc;
+  logic                                                        reads_left;
+
+  mbp_bank_if port_a ();
+  mbp_bank_if port_b ();
+  mbp_bank_if port_s ();
+  mbp_code_if no_code ();
+
+  assign no_code.present = 1'b0;
+  assign no_code.chip    = '0;
+
+  assign port_a.rvalid   = feed_q[CAPTURE].valid;
+  assign port_a.rcount   = feed_q[CAPTURE].step.count;
+  assign port_a.rdata    = feed_q[CAPTURE].a;
+  assign port_a.refused  = 1'b0;
+  assign port_b.rvalid   = feed_q[CAPTURE].valid && feed_q[CAPTURE].step.use_b;
+  assign port_b.rcount   = feed_q[CAPTURE].step.count;
+  assign port_b.rdata    = feed_q[CAPTURE].b;
+  assign port_b.refused  = 1'b0;
+  assign port_s.rvalid   = 1'b0;
+  assign port_s.rcount   = '0;
+  assign port_s.rdata    = '0;
+  assign port_s.refused  = 1'b0;
+  assign load_store      = '0;
+
+  mbp_vlsu #(
+      .LANES       (MAC_LANES),
+      .MAC_OPERANDS(1'b1)
+  ) u_load (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .step_i      (step),
+      .flush_i     (flush),
+      .halt_i      (1'b0),
+      .port_a      (port_a),
+      .port_b      (port_b),
+      .port_s      (port_s),
+      .code        (no_code),
+      .lane_valid_o(lane_valid),
+      .lane_step_o (lane_step),
+      .lane_codes_o(lane_codes),
+      .lane_mask_o (lane_mask),
+      .lane_a_o    (lane_x),
+      .lane_b_o    (lane_y),
+      .twiddle_i   (twiddle),
+      .lane_c_o    (lane_bfly_a),
+      .store_i     (load_store),
+      .refused_o   (refused),
+      .refused_pc_o(refused_pc),
+      .reads_left_o(reads_left)
+  );
 
   mbp_cmac #(
       .HAS_BUTTERFLY(1'b1)
@@ -106,8 +133,8 @@ module mbp_cmac_tb;
       .rst_ni         (rst_n),
       .flush_i        (flush),
       .step_i         (step),
-      .lane_valid_i   (feed_q[FEED_DELAY-1].valid),
-      .lane_step_i    (feed_q[FEED_DELAY-1].step),
+      .lane_valid_i   (lane_valid),
+      .lane_step_i    (lane_step),
       .lane_mask_i    (lane_mask),
       .lane_a_i       (lane_x),
       .lane_b_i       (lane_y),
@@ -176,30 +203,41 @@ module mbp_cmac_tb;
     int unsigned index;
     int unsigned phase;
     logic        dumped;
-    per_step = 1 << log_e;
+    logic        quad;
+    quad     = (kind == MAC_BFLY4);
+    per_step = quad ? 2 : 1 << log_e;
     index    = 0;
     phase    = 0;
     dumped   = 1'b0;
     while (index < length) begin
       int unsigned count;
       feed_t       feed;
-      count               = (length - index < per_step) ? length - index : per_step;
-      feed                = '0;
-      feed.valid          = 1'b1;
-      feed.step.op        = 7'(kind);
-      feed.step.conj      = conj;
-      feed.step.clear     = clear && (index == 0);
-      feed.step.first     = (index == 0);
-      feed.step.last      = (index + count == length);
-      feed.step.count     = 3'(count);
-      feed.step.index     = VLEN_W'(index);
-      feed.step.operand   = operand[VOPND_THR_W-1:0];
-      feed.step.bfly_base = operand[BFLY_BASE_LSB+:TWIDDLE_AW];
-      feed.step.shift     = POST_SHIFT_W'(post_shift);
-      feed.step.log_c     = 2'd2;
-      feed.step.pc        = ITCM_AW'(index);
-      feed.step.store     = (kind == MAC_CMUL) || (kind == MAC_BFLY) || (kind == MAC_COPY);
-      feed.step.use_b     = (kind == MAC_CMAC) || (kind == MAC_CMUL) || (kind == MAC_BFLY);
+      count                   = (length - index < per_step) ? length - index : per_step;
+      feed                    = '0;
+      feed.valid              = 1'b1;
+      feed.step.op            = 7'(kind);
+      feed.step.conj          = conj;
+      feed.step.clear         = clear && (index == 0);
+      feed.step.first         = (index == 0);
+      feed.step.last          = (index + count == length);
+      feed.step.count         = 3'(count);
+      feed.step.index         = quad ? VLEN_W'(index / 2) : VLEN_W'(index);
+      feed.step.operand       = operand[VOPND_THR_W-1:0];
+      feed.step.bfly_base     = operand[BFLY_BASE_LSB+:TWIDDLE_AW];
+      feed.step.shift         = POST_SHIFT_W'(post_shift);
+      feed.step.log_c         = 2'd2;
+      // Streams that allow the step, paired for the radix-4 butterfly
+      feed.step.desc_a.stride = STRIDE_W'(1);
+      feed.step.desc_b.stride = STRIDE_W'(1);
+      if (quad) begin
+        feed.step.desc_a.mode = amode_e'(2'd3);
+        feed.step.desc_b.mode = amode_e'(2'd3);
+        feed.step.desc_a.span = SPAN_W'(2);
+        feed.step.desc_b.span = SPAN_W'(2);
+      end
+      feed.step.pc    = ITCM_AW'(index);
+      feed.step.store = (kind == MAC_CMUL) || (kind == MAC_BFLY) || (kind == MAC_COPY) || quad;
+      feed.step.use_b = (kind == MAC_CMAC) || (kind == MAC_CMUL) || (kind == MAC_BFLY) || quad;
       phase += count;
       if ((period != 0) && ((kind == MAC_CMAC) || (kind == MAC_MAG2)) && (phase == period)) begin
         feed.step.dump      = 1'b1;

@@ -18,6 +18,7 @@ dv/bind/mbp_calu_chk.sv
 dv/bind/mbp_vseq_retire.sv
 dv/bind/mbp_vseq_cover.sv
 dv/bind/mbp_alu_bind.sv
+dv/bind/mbp_vlsu_bind.sv
 dv/bind/mbp_vseq_formal_sva.sv
 dv/bind/mbp_vseq_formal_bind.sv
 dv/unit/calu/mbp_tb_bank_model.sv
