@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import math
 import os
 import random
 import sys
@@ -16,6 +17,85 @@ from mbp_model import cmac  # noqa: E402
 FULL = 0x8000_8000
 MAX_WORD = 0x7FFF_7FFF
 EDGE_WORDS = [0, FULL, MAX_WORD, 0x8000_7FFF, 0x7FFF_8000, 0x0001_FFFF, 0xFFFF_0001, 0x4000_C000]
+
+# MAC operation number of the radix-4 butterfly
+OP_BFLY4 = 6
+
+
+# ============================================================================
+# Radix-4 butterflies, written from the specification's arithmetic with
+# Python integers, apart from the reference model
+# ============================================================================
+
+
+def signed16(value):
+    value &= 0xFFFF
+    return value - 0x10000 if value & 0x8000 else value
+
+
+def split(word):
+    return signed16(word >> 16), signed16(word)
+
+
+def join(re, im):
+    return ((re & 0xFFFF) << 16) | (im & 0xFFFF)
+
+
+def quantize(x):
+    return max(-32768, min(32767, math.floor(32768 * x + 0.5)))
+
+
+def quad_twiddle(k, conj):
+    angle = 2 * math.pi * k / 1024
+    re, im = quantize(math.cos(angle)), quantize(-math.sin(angle))
+    return (re, -im) if conj else (re, im)
+
+
+def quad_index(stage, base, n):
+    low = (base + n) % (1 << stage)
+    reversed_low = int(format(low, "0%db" % stage)[::-1], 2) if stage else 0
+    return reversed_low << (8 - stage)
+
+
+def times(x, w):
+    return x[0] * w[0] - x[1] * w[1], x[0] * w[1] + x[1] * w[0]
+
+
+def quarter(value):
+    # sat16(rnd(value / 2^17)), ties to even
+    low = value & 0x1FFFF
+    result = value >> 17
+    if low > 0x10000 or (low == 0x10000 and result & 1):
+        result += 1
+    return max(-32768, min(32767, result))
+
+
+def bfly4(a_words, b_words, stage, base, conj):
+    """S words of one BFLY4 over 2L elements of A and B, in store order."""
+    results = []
+    for n in range(len(a_words) // 2):
+        j, r = divmod(n, 2)
+        x0, x1 = split(a_words[4 * j + r]), split(a_words[4 * j + 2 + r])
+        x2, x3 = split(b_words[4 * j + r]), split(b_words[4 * j + 2 + r])
+        k = quad_index(stage, base, n)
+        t1 = times(x1, quad_twiddle(k, conj))
+        t2 = times(x2, quad_twiddle(2 * k, conj))
+        t3 = times(x3, quad_twiddle(3 * k, conj))
+        a = (x0[0] << 15, x0[1] << 15)
+        u0 = (a[0] + t2[0], a[1] + t2[1])
+        u1 = (a[0] - t2[0], a[1] - t2[1])
+        v0 = (t1[0] + t3[0], t1[1] + t3[1])
+        v1 = (t1[0] - t3[0], t1[1] - t3[1])
+        # -i v1, or +i v1 with CONJ, where i (I, Q) = (-Q, I)
+        rot = (-v1[1], v1[0]) if conj else (v1[1], -v1[0])
+        outputs = [
+            (u0[0] + v0[0], u0[1] + v0[1]),
+            (u0[0] - v0[0], u0[1] - v0[1]),
+            (u1[0] + rot[0], u1[1] + rot[1]),
+            (u1[0] - rot[0], u1[1] - rot[1]),
+        ]
+        results.append([join(quarter(re), quarter(im)) for re, im in outputs])
+    return results
 
 
 # ============================================================================
@@ -35,13 +115,16 @@ class Cases:
            log_e=2, interval=1, period=0, post_shift=0, gap=12):
         length = len(a)
         b = b if b is not None else [0] * length
-        operand = (stage | (base << 16)) if kind == cmac.OP_BFLY else shift
+        operand = (stage | (base << 16)) if kind in (cmac.OP_BFLY, OP_BFLY4) else shift
         self.lines.append("op %d %d %d %x %d %d %d %d %d %d" % (
             kind, int(conj), int(clear), operand, log_e, interval, period, post_shift, length, gap))
         self.lines.extend("%08x %08x" % (a[n], b[n]) for n in range(length))
         per_step = 1 << log_e
 
-        if kind in (cmac.OP_CMAC, cmac.OP_MAG2):
+        if kind == OP_BFLY4:
+            for number, group in enumerate(bfly4(a, b, stage, base, conj)):
+                self.expected.append("store %d 4 %s" % (int(number == 0), " ".join("%08x" % w for w in group)))
+        elif kind in (cmac.OP_CMAC, cmac.OP_MAG2):
             if clear:
                 self.acc.clear()
             dumps = cmac.accumulate(self.acc, kind, a, b, conj, shift, per_step, period, post_shift)
@@ -160,6 +243,47 @@ def directed(cases, rng):
     cases.op(cmac.OP_BFLY, [MAX_WORD] * 4, [FULL] * 4, stage=2, base=1, log_e=1, conj=True)
     cases.overflow()
 
+    # Radix-4 butterflies of every stage, both directions, odd and even n0
+    for stage in range(9):
+        for conj in (False, True):
+            pairs = rng.choice([1, 2, 4, 8, 32])
+            cases.op(OP_BFLY4, words(rng, 4 * pairs), words(rng, 4 * pairs), stage=stage,
+                     base=rng.randint(0, 511), conj=conj, log_e=1)
+
+    # A 16-point transform's two stages, each as two operations of two
+    # butterflies, back to back: x0 and x2 of a pair's first step are used
+    # two cycles after they arrive
+    data = words(rng, 16)
+    for stage in (0, 2):
+        for base in (0, 2):
+            low = [data[base], data[base + 1], data[base + 4], data[base + 5]]
+            high = [data[8 + base], data[9 + base], data[12 + base], data[13 + base]]
+            cases.op(OP_BFLY4, low, high, stage=stage, base=base, log_e=1, gap=0)
+
+    # Full scale, saturation and rounding ties: x0 = 2 mod 4 alone gives
+    # X = x0 / 4 exactly half way
+    cases.op(OP_BFLY4, [FULL] * 8, [FULL] * 8, stage=0, log_e=1)
+    cases.op(OP_BFLY4, [MAX_WORD] * 8, [MAX_WORD] * 8, stage=3, base=5, log_e=1)
+    cases.op(OP_BFLY4, [FULL, MAX_WORD] * 4, [MAX_WORD, FULL] * 4, stage=8, base=255, log_e=1, conj=True)
+    ties = [0x0002_0006, 0xFFFE_FFFA, 0x000A_FFF6, 0x0006_0002]
+    cases.op(OP_BFLY4, ties + [0] * 4, [0] * 8, stage=1, log_e=1)
+    cases.op(OP_BFLY4, [0x8000_0000, 0x0000_8000, 0, 0] * 2, [0, 0, 0x8000_8000, 0x7FFF_8000] * 2,
+             stage=2, base=1, log_e=1, conj=True)
+
+    # Back-to-back stages, then each other operation right behind a BFLY4
+    cases.op(OP_BFLY4, words(rng, 16), words(rng, 16), stage=4, base=3, log_e=1, gap=0)
+    cases.op(OP_BFLY4, words(rng, 8), words(rng, 8), stage=5, base=9, log_e=1, gap=1)
+    cases.op(cmac.OP_CMUL, words(rng, 8), words(rng, 8), log_e=2, gap=0)
+    cases.op(OP_BFLY4, words(rng, 8), words(rng, 8), stage=6, base=2, log_e=1, gap=1)
+    cases.op(cmac.OP_BFLY, words(rng, 4), words(rng, 4), stage=6, base=2, log_e=1, gap=0)
+    cases.op(OP_BFLY4, words(rng, 8), words(rng, 8), stage=7, base=1, log_e=1, gap=1)
+    cases.op(cmac.OP_COPY, words(rng, 8), log_e=2, gap=0)
+    cases.op(OP_BFLY4, words(rng, 4), words(rng, 4), stage=8, base=7, log_e=1, gap=1)
+    cases.op(cmac.OP_SEARCH, words(rng, 8), log_e=2, gap=0)
+    cases.op(OP_BFLY4, words(rng, 4), words(rng, 4), stage=1, base=1, log_e=1, gap=1)
+    cases.op(cmac.OP_CMAC, words(rng, 8), words(rng, 8), clear=True, period=4, post_shift=14, log_e=2, gap=0)
+    cases.read_fifo(1)
+
 
 # ============================================================================
 # Random cases
@@ -168,13 +292,19 @@ def directed(cases, rng):
 
 def randomized(cases, rng, count):
     for _ in range(count):
-        kind = rng.choice([cmac.OP_CMAC, cmac.OP_CMUL, cmac.OP_MAG2, cmac.OP_SEARCH, cmac.OP_BFLY, cmac.OP_COPY])
+        kind = rng.choice([cmac.OP_CMAC, cmac.OP_CMUL, cmac.OP_MAG2, cmac.OP_SEARCH, cmac.OP_BFLY, cmac.OP_COPY,
+                           OP_BFLY4, OP_BFLY4])
         length = rng.choice([2, 3, 4, 5, 7, 8, 16, 33, 64, 100, 257])
         gap = rng.randint(4, 14)
         conj = rng.random() < 0.5
         if kind == cmac.OP_BFLY:
             cases.op(kind, words(rng, length), words(rng, length), conj=conj, stage=rng.randint(0, 9),
                      base=rng.randint(0, 511), log_e=1, gap=gap)
+            continue
+        if kind == OP_BFLY4:
+            elements = 4 * rng.choice([1, 2, 3, 8, 16, 64])
+            cases.op(kind, words(rng, elements), words(rng, elements), conj=conj, stage=rng.randint(0, 8),
+                     base=rng.randint(0, 511), log_e=1, gap=rng.choice([1, gap]))
             continue
         log_e = rng.choice([0, 1, 2])
         interval = rng.choice([1, 2, 4, 8, 16]) if log_e == 0 and length < 40 else 1
