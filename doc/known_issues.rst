@@ -37,7 +37,7 @@ found by a test, a probe or by reading the design, each with its reason.
    * - DMA timing in the job tests comes from the testbench
      - The reference model does not cover DMA timing, so ``top_job_chain`` takes the DMA_DONE cycles from the testbench's log of AXI write responses. That log is stimulus timing rather than a design output
    * - MAC model shared by the unit testbench
-     - The MAC datapath testbench (``mac_datapath``) takes its expected values from the same reference model as the top-level tests, and it loads the lane operands itself instead of running the load path. Where the model and the RTL share a reading of the specification, agreement does not prove that reading right. The exact-fraction and ``numpy.fft`` checks of the model are the independent ones
+     - The MAC datapath testbench (``mac_datapath``) takes its expected values from the same reference model as the top-level tests, and it feeds the load path from the step records itself instead of running the sequencer and the banks. Where the model and the RTL share a reading of the specification, agreement does not prove that reading right. The exact-fraction and ``numpy.fft`` checks of the model are the independent ones. Its BFLY4 expected values come from an exact-integer implementation in the case generator, written from the specification apart from the reference model, which has no BFLY4 yet
    * - Transform cycles include the pipeline fill
      - ``top_mac_fft`` takes 3,669 cycles per 1,024-point transform against 10 x 256 + 1,024 = 3,584 cycles of stage and reorder work. The 85 further cycles are the fill of each operation, mostly 8 cycles at each of the 9 stage boundaries
    * - Use-case 3 reference programs
