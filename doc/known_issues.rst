@@ -50,3 +50,7 @@ found by a test, a probe or by reading the design, each with its reason.
      - Controller and host ownership commands in one cycle, and a configuration write beside a running operation, have no cover point
    * - Some cover points are looser than their names
      - ``cover_jump_mid_vector`` and ``cover_ctx_write_running`` do not check that the written context is the one being advanced, ``cover_circ_wrap`` sees a wrap between continued steps only, ``cover_trig_at_job_end`` is a start in the cycle the wait resumes, ``cover_fire_at_wfi`` is a fire followed by the wait one cycle later, and the front-end store points look at the port request rather than at an accepted write
+   * - Retires keep program order only behind a BFLY4
+     - An operation that retires with its last accumulator update can retire before an earlier operation that stores. A MAG2 of one step that starts right behind a CMUL of one step retires one cycle before it, so ``VSEQ_RETIRED`` counts the later operation first. The retire log of ``top_mac_random_2`` (seed 1) holds two such pairs, a MAG2 ahead of an earlier BFLY and a MAG2 ahead of an earlier CMAC with a dump, and the model agrees. The specification holds retires in order behind a BFLY4 only, which keeps the release 1.0 timing
+   * - The BFLY4 lines have no rows in the mutant table
+     - The table holds its limit of 30 rows, so ``make mutants-draw`` refuses further rows, and the draw takes any line of a unit rather than the new ones. Twelve faults on the new lines of the sequencer, the address generator, the crossbar and the controller were written by hand and run outside the table with the runner of ``make mutants``. Eleven are killed. The one that shortens the MAC store-path hold after a fault from ten cycles to six survives every BFLY4 test, because no test clears a fault within ten cycles of a refusal in the middle of a BFLY4
