@@ -191,7 +191,7 @@ module mbp_vseq_decode
     // A radix-4 butterfly takes one step of two elements per butterfly from
     // paired A and B streams with one jump, and L counts its steps. Paired
     // streams serve no other operation.
-    bfly4_bad = bfly4 && (!cfg.paired_a || !cfg.paired_b || !cfg.same_jump ||
+    bfly4_bad = bfly4 && (!cfg.paired_a || !cfg.paired_b || !cfg.same_jump || cfg.paired_s ||
                           (cfg.log_c != 2'd2) || instr.len[0] ||
                           (instr.operand[VOPND_STAGE_W-1:0] > VOPND_STAGE_W'(BFLY4_STAGE_MAX)));
     paired_bad = !bfly4 && (cfg.paired_a || (info.use_b && cfg.paired_b) ||

@@ -123,11 +123,12 @@ package mbp_vseq_pkg;
   // Helpers
   // ==========================================================================
 
-  // log2 of the elements per cycle that a stream allows
+  // log2 of the elements per cycle that a stream allows. A paired stream
+  // serves BFLY4 alone, whose rate is fixed, so its stride field is read
+  // here as in any other mode and the record's log_c stays as before.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic [1:0] stream_log_rate(input stream_desc_t desc);
     if (desc.mode == AMODE_BITREV) return 2'd0;
-    if (desc.mode == AMODE_PAIRED) return 2'd1;
     if (desc.stride[0]) return 2'd2;
     if (desc.stride[1]) return 2'd1;
     return 2'd0;
