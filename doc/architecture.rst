@@ -131,6 +131,11 @@ as two partial products each, adds them in carry-save rows with a
 carry-select adder, and accumulates in 40 bits, where the upper bits move by
 one at most and are taken from the old value. Butterflies add the scaled A in
 the same stage, and a last stage rounds and saturates every element result.
+A radix-4 butterfly uses that adder for the first additions of its 4-point
+DFT, each lane taking its second term from the lane it pairs with, and a
+stage of its own for the second additions ahead of the rounding. The adds
+of both stages are carry-select adds whose operand selects are decoded a
+stage early.
 SEARCH compares all lane pairs at once and keeps its running maximum in the
 next cycle, which is the cycle of its retire and its push into the
 eight-entry result FIFO. Dumps sum the four lanes in carry-save form, then

@@ -835,6 +835,75 @@ section Worst Paths. Each passed with no unknown output, from 2,510 cycles
 out of reset checked in ``top_core_reset`` to 35,636 in ``top_mac_fft``, and
 the nine runs took 9.4 minutes together on a shared machine.
 
+Radix-4 Datapath
+================
+
+The BFLY4 datapath adds three twiddle reads a cycle, a holding stage in the
+MAC load path, the first 4-point DFT additions in the lanes' stage 3
+adder, and a stage of its own for the second additions. Two first versions
+failed timing in ``make synth`` and were changed as follows.
+
+* With the radix-4 operands selected in front of the multipliers, the
+  select's decode and fan-out came to about 1.3 ns, and a product register
+  missed by 283.3 ps. The load path now forms the operands, so the products
+  start from registers again.
+* The stage 3 adder, with its operand selects decoded in the same cycle,
+  missed by 203.1 ps and then by 339.0 ps. Synthesis built each 34-bit add
+  as one ripple chain. The adds of stages 3 and 4 are now carry-select adds
+  with separate upper adders, and the lanes register their operand selects
+  a stage early.
+
+The figures below were measured on the RTL of commit ``11d730c`` by
+``make synth`` (default build, every unit) and by ``make pnr
+PNR_UNIT=mbp_cmac PNR_CORES=2`` and ``make lec PNR_UNIT=mbp_cmac``, and
+the minimal build's by ``make synth SYNTH_BUILD=min``. The table below
+gives them beside the release figures of the sections above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure
+     - Commit ``11d730c``
+     - Release
+   * - ``mbp_cmac`` cells, registers, area in the full design
+     - 32,151, 3,514, 4,295.8 um²
+     - 26,712, 3,098, 3,643.4 um²
+   * - ``mbp_cmac`` worst slack in the full design
+     - +134.1 ps
+     - +205.0 ps
+   * - ``mbp_vlsu`` (MAC) cells, registers, worst slack
+     - 5,255, 1,565, +333.7 ps
+     - 4,131, 1,258, +358.4 ps
+   * - Worst slack of the full design
+     - +59.2 ps (``mbp_dfe``)
+     - +189.3 ps
+   * - Minimal build, registers and worst slack
+     - 28,672, +4.7 ps (``mbp_ctl``)
+     - 28,672, +48.7 ps
+   * - Worst slack of the radix-4 stage 3 and stage 4 adds
+     - +498.3 ps and +577.5 ps
+     -
+   * - ``mbp_cmac`` layout, cells of its own synthesis
+     - 32,636
+     - 27,089
+   * - ``mbp_cmac`` layout, setup (WC) and hold (BC)
+     - +51.2 ps and +21.0 ps
+     - +57.2 ps and +20.5 ps
+   * - ``mbp_cmac`` layout, DRC, antenna and unrouted nets
+     - 0, 0, 0
+     - 0, 0, 0
+   * - ``mbp_cmac`` equivalence of the routed netlist
+     - pass (exit 0)
+     - pass (exit 0)
+
+The layout's worst setup path is the release's ``fifo_offset_i`` to
+``irq_fifo_o`` port path, and its worst hold path runs from the radix-4
+stage 4 register to ``store_o``. The full design's worst path moved to the
+front end, whose RTL did not change, as synthesis margins move from run to
+run. The minimal build keeps the release's register count, so nothing of
+the radix-4 datapath is left in it.
+
 Misses
 ======
 
