@@ -7,6 +7,8 @@ import argparse
 import math
 import os
 import random
+
+import numpy as np
 import sys
 from pathlib import Path
 
@@ -96,6 +98,32 @@ def bfly4(a_words, b_words, stage, base, conj):
         ]
         results.append([join(quarter(re), quarter(im)) for re, im in outputs])
     return results
+
+
+def quad_stage_streams(data, n0, butterflies):
+    """A and B elements of one BFLY4 operation of a stage, as paired streams
+    of J = N/4 read them from the two halves of the stage input."""
+    half = len(data) // 2
+    jump = len(data) // 4
+    a_words, b_words = [], []
+    for j in range(butterflies // 2):
+        for offset in (0, jump):
+            for r in range(2):
+                a_words.append(data[n0 + offset + 2 * j + r])
+                b_words.append(data[half + n0 + offset + 2 * j + r])
+    return a_words, b_words
+
+
+def transform_sqnr(inputs, outputs, conj):
+    """SQNR in dB of a bit-reversed 1/N-scaled transform against numpy."""
+    points = len(inputs)
+    bits = points.bit_length() - 1
+    x = np.array([complex(*split(w)) for w in inputs])
+    y = np.array([complex(*split(w)) for w in outputs])
+    order = [int(format(q, "0%db" % bits)[::-1], 2) for q in range(points)]
+    ideal = np.fft.ifft(x)[order] if conj else np.fft.fft(x)[order] / points
+    noise = np.sum(np.abs(y - ideal) ** 2)
+    return 10 * np.log10(np.sum(np.abs(ideal) ** 2) / noise)
 
 
 # ============================================================================
@@ -259,6 +287,24 @@ def directed(cases, rng):
             low = [data[base], data[base + 1], data[base + 4], data[base + 5]]
             high = [data[8 + base], data[9 + base], data[12 + base], data[13 + base]]
             cases.op(OP_BFLY4, low, high, stage=stage, base=base, log_e=1, gap=0)
+
+    # 1024-point transforms both ways, stage by stage, each stage as two
+    # operations of 128 butterflies. The reference itself is checked against
+    # numpy.
+    for conj in (False, True):
+        data = words(rng, 1024, edge=0.0, scale=0x7FFF)
+        stage_input = data
+        for stage in range(0, 10, 2):
+            output = []
+            for n0 in (0, 128):
+                a_words, b_words = quad_stage_streams(stage_input, n0, 128)
+                cases.op(OP_BFLY4, a_words, b_words, stage=stage, base=n0, conj=conj, log_e=1, gap=0)
+                output.extend(w for group in bfly4(a_words, b_words, stage, n0, conj) for w in group)
+            stage_input = output
+        sqnr = transform_sqnr(data, stage_input, conj)
+        if sqnr < 50.0:
+            raise SystemExit("cases: the BFLY4 reference gives %.1f dB on a 1024-point transform" % sqnr)
+        print("cases: 1024-point BFLY4 reference transform, CONJ %d, at %.1f dB SQNR" % (conj, sqnr))
 
     # Full scale, saturation and rounding ties: x0 = 2 mod 4 alone gives
     # X = x0 / 4 exactly half way
