@@ -50,3 +50,7 @@ found by a test, a probe or by reading the design, each with its reason.
      - Controller and host ownership commands in one cycle, and a configuration write beside a running operation, have no cover point
    * - Some cover points are looser than their names
      - ``cover_jump_mid_vector`` and ``cover_ctx_write_running`` do not check that the written context is the one being advanced, ``cover_circ_wrap`` sees a wrap between continued steps only, ``cover_trig_at_job_end`` is a start in the cycle the wait resumes, ``cover_fire_at_wfi`` is a fire followed by the wait one cycle later, and the front-end store points look at the port request rather than at an accepted write
+   * - Retires can overtake a dumping operation
+     - By the specification's cycles, an operation without stores (SEARCH, or CMAC and MAG2 without dumps) that starts right behind a CMAC or MAG2 whose last step completes a dump period retires up to three cycles before it, so ``VSEQ_RETIRED`` can count the younger operation first. Release 1.0 behaves so, and the retire-order rule of BFLY4 holds only behind a BFLY4 in order not to change it. This was found by reading the cycle tables, and no test shows it
+   * - The MAC datapath test never cuts a BFLY4
+     - ``mac_datapath`` runs without faults, so the radix-4 butterflies that a fault leaves in the load path and the datapath are checked only by the top-level fault tests
