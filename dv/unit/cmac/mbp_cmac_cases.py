@@ -311,6 +311,20 @@ def directed(cases, rng):
     cases.op(OP_BFLY4, [FULL] * 8, [FULL] * 8, stage=0, log_e=1)
     cases.op(OP_BFLY4, [MAX_WORD] * 8, [MAX_WORD] * 8, stage=3, base=5, log_e=1)
     cases.op(OP_BFLY4, [FULL, MAX_WORD] * 4, [MAX_WORD, FULL] * 4, stage=8, base=255, log_e=1, conj=True)
+    # The second butterfly of stage 1 turns by 45 degrees, so sums of
+    # full-scale parts pass the 16-bit range in each part and direction
+    saturating = [
+        ([0x5A82_8000, 0xA57E_7FFF, 0x7FFF_7FFF, 0x5A82_7FFF],
+         [0x8000_7FFF, 0x7FFF_A57E, 0xA57E_7FFF, 0x8000_7FFF], False),
+        ([0x7FFF_8000, 0xA57E_8000, 0x8000_7FFF, 0x5A82_8000],
+         [0x5A82_8000, 0x5A82_5A82, 0xA57E_8000, 0x7FFF_5A82], False),
+        ([0x5A82_7FFF, 0x7FFF_5A82, 0x7FFF_8000, 0x7FFF_5A82],
+         [0x7FFF_A57E, 0x7FFF_5A82, 0xA57E_5A82, 0x8000_7FFF], False),
+        ([0x7FFF_8000, 0xA57E_5A82, 0xA57E_8000, 0x5A82_8000],
+         [0x7FFF_A57E, 0x8000_7FFF, 0x8000_7FFF, 0x7FFF_7FFF], True),
+    ]
+    for a_words, b_words, conj in saturating:
+        cases.op(OP_BFLY4, a_words, b_words, stage=1, conj=conj, log_e=1)
     ties = [0x0002_0006, 0xFFFE_FFFA, 0x000A_FFF6, 0x0006_0002]
     cases.op(OP_BFLY4, ties + [0] * 4, [0] * 8, stage=1, log_e=1)
     cases.op(OP_BFLY4, [0x8000_0000, 0x0000_8000, 0, 0] * 2, [0, 0, 0x8000_8000, 0x7FFF_8000] * 2,
