@@ -39,7 +39,7 @@ found by a test, a probe or by reading the design, each with its reason.
    * - DMA timing in the job tests comes from the testbench
      - The reference model does not cover DMA timing, so ``top_job_chain`` takes the DMA_DONE cycles from the testbench's log of AXI write responses. That log is stimulus timing rather than a design output
    * - MAC model shared by the unit testbench
-     - The MAC datapath testbench (``mac_datapath``) takes its expected values from the same reference model as the top-level tests, and it loads the lane operands itself instead of running the load path. Where the model and the RTL share a reading of the specification, agreement does not prove that reading right. The exact-fraction and ``numpy.fft`` checks of the model are the independent ones
+     - The MAC datapath testbench (``mac_datapath``) takes its expected values from the same reference model as the top-level tests, and it feeds the load path from the step records itself instead of running the sequencer and the banks. Where the model and the RTL share a reading of the specification, agreement does not prove that reading right. The exact-fraction and ``numpy.fft`` checks of the model are the independent ones. Its BFLY4 expected values come from an exact-integer implementation in the case generator, written from the specification apart from the reference model, which has no BFLY4 yet
    * - Transform cycles include the pipeline fill
      - ``top_mac_fft`` takes 3,669 cycles per 1,024-point transform against 10 x 256 + 1,024 = 3,584 cycles of stage and reorder work. The 85 further cycles are the fill of each operation, mostly 8 cycles at each of the 9 stage boundaries
    * - Use-case 3 reference programs
@@ -52,3 +52,9 @@ found by a test, a probe or by reading the design, each with its reason.
      - ``cover_circ_wrap`` counts a wrap between two elements of one step. A wrap that falls exactly between two steps of one operation is not counted, because the address generator cannot tell it from a stream continued by the next operation
    * - The ownership collision test checks the in-flight rule on half its commands
      - In ``top_own_collide`` the host's commands that meet the controller's RELEASE also find the bank free, so their SLVERR has a second cause. Only those that meet the controller's CLAIM are refused by the in-flight rule alone
+   * - Retires keep program order only behind a BFLY4
+     - An operation without stores (SEARCH, or CMAC and MAG2 without dumps) can retire before an earlier operation that stores. A MAG2 of one step that starts right behind a CMUL of one step retires one cycle before it, and one that starts right behind a CMAC or MAG2 whose last step completes a dump period retires up to three cycles before it, so ``VSEQ_RETIRED`` can count the younger operation first. The retire log of ``top_mac_random_2`` (seed 1) holds two such pairs, a MAG2 ahead of an earlier BFLY and a MAG2 ahead of an earlier CMAC with a dump, and the model agrees. Release 1.0 behaves so, and the retire-order rule of BFLY4 holds only behind a BFLY4 in order not to change it
+   * - The MAC datapath test never cuts a BFLY4
+     - ``mac_datapath`` runs without faults, so the radix-4 butterflies that a fault leaves in the load path and the datapath are checked only by the top-level fault tests
+   * - The BFLY4 lines have no rows in the mutant table
+     - The table holds its limit of 30 rows, so ``make mutants-draw`` refuses further rows, and the draw takes any line of a unit rather than the new ones. Twelve faults on the new lines of the sequencer, the address generator, the crossbar and the controller were written by hand and run outside the table with the runner of ``make mutants``, and every one is killed. The one that shortens the MAC store-path hold after a fault from ten cycles to six is killed only by ``top_mac_bfly4_clear``, which clears a fault while a cut BFLY4 is still in the pipeline

@@ -36,6 +36,7 @@ bind mbp_mem_bank mbp_mem_chk u_mem_chk (
     .write_i (write_i),
     .desc_i  (desc_i),
     .count_i (count_i),
+    .offset_i(offset),
     .mode_q  (u_agen.mode_q),
     .hit     (hit),
     .sub_ce  (sub_ce),
@@ -58,8 +59,11 @@ bind mbp_mem_agen mbp_agen_cover u_agen_cover (
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .step_i    (step_i),
+    .open_i    (open_i),
     .circular_i(open_i ? (desc_i.mode == mbp_pkg::AMODE_CIRC) : (mode_q == mbp_pkg::AMODE_CIRC)),
     .falling_i (open_i ? open_falling : falling_q),
+    .paired_i  (open_i ? desc_i.mode == mbp_pkg::AMODE_PAIRED : mode_q == mbp_pkg::AMODE_PAIRED),
+    .jump_i    (desc_i.span),
     .count_i   (count_i),
     .offset_i  (offset_o)
 );

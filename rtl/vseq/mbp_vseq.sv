@@ -194,6 +194,8 @@ module mbp_vseq
   logic                              cfg_fault;
   logic [NUM_BANKS-1:0]              bank_read_free;
   logic [NUM_BANKS-1:0]              bank_store_free;
+  logic                              bfly4_tail;
+  logic [  EARLY_W-1:0]              bfly4_late;
 
   // Each bank is compared first and the configured banks then pick a result
   always_comb begin
@@ -207,7 +209,8 @@ module mbp_vseq
                     ((bank_a_hot_q & bank_read_free) != '0) &&
                     (!head_info.use_b || ((bank_b_hot_q & bank_read_free) != '0)) &&
                     (!head_info.use_s || ((bank_s_hot_q & bank_store_free) != '0)) &&
-                    (store_count <= head_info.first_store);
+                    (store_count <= head_info.first_store) &&
+                    (!bfly4_tail || head_info.bfly4) && ((bfly4_late & head_info.retire_early) == '0);
 
   // Nothing starts in a cycle that reports a refused step
   assign op_start = op_ready && !refused_i && !faulted;
@@ -232,6 +235,7 @@ module mbp_vseq
   logic               bcast_cur;
   logic               step_dump;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic               step_bfly4;
 
   mbp_vseq_step #(
       .IS_MAC    (IS_MAC),
@@ -255,11 +259,14 @@ module mbp_vseq
       .pc_o         (step_pc),
       .log_k_o      (log_k_cur),
       .bcast_o      (bcast_cur),
+      .bfly4_o      (step_bfly4),
       .acc_store_o  (acc_store),
       .acc_delay_o  (acc_delay),
       .bank_count_o (bank_count),
       .store_count_o(store_count),
-      .read_busy_o  (read_busy)
+      .read_busy_o  (read_busy),
+      .bfly4_tail_o (bfly4_tail),
+      .bfly4_late_o (bfly4_late)
   );
 
   // ==========================================================================
@@ -286,7 +293,7 @@ module mbp_vseq
     if (decide && step_last) begin
       if (step_elem) begin
         insert_store = 1'b1;
-        retire_delay = COUNT_W'(STORE_LAT + 1);
+        retire_delay = step_bfly4 ? COUNT_W'(MAC_BFLY4_STORE_LAT + 1) : COUNT_W'(STORE_LAT + 1);
       end else begin
         insert_store  = acc_store;
         insert_update = !acc_store;
