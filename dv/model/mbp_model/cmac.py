@@ -18,10 +18,21 @@ S40_MAX = (1 << 39) - 1
 SHIFT_MAX = 4
 FIFO_DEPTH = 8
 TWIDDLE_POINTS = 1024
+TWIDDLE_ENTRIES = 768
 STAGE_MAX = 9
+STAGE4_MAX = 8
+BFLY4_SHIFT = 17
 
-OP_CMAC, OP_CMUL, OP_MAG2, OP_SEARCH, OP_BFLY, OP_COPY = range(6)
-OP_NAMES = {OP_CMAC: "CMAC", OP_CMUL: "CMUL", OP_MAG2: "MAG2", OP_SEARCH: "SEARCH", OP_BFLY: "BFLY", OP_COPY: "COPY"}
+OP_CMAC, OP_CMUL, OP_MAG2, OP_SEARCH, OP_BFLY, OP_COPY, OP_BFLY4 = range(7)
+OP_NAMES = {
+    OP_CMAC: "CMAC",
+    OP_CMUL: "CMUL",
+    OP_MAG2: "MAG2",
+    OP_SEARCH: "SEARCH",
+    OP_BFLY: "BFLY",
+    OP_COPY: "COPY",
+    OP_BFLY4: "BFLY4",
+}
 MOD_CONJ = 1
 MOD_CLR = 2
 
@@ -92,7 +103,7 @@ def twiddle_scale(x):
 
 TWIDDLES = [
     (twiddle_scale(math.cos(2 * math.pi * k / TWIDDLE_POINTS)), twiddle_scale(-math.sin(2 * math.pi * k / TWIDDLE_POINTS)))
-    for k in range(TWIDDLE_POINTS // 2)
+    for k in range(TWIDDLE_ENTRIES)
 ]
 
 
@@ -126,6 +137,78 @@ def bfly(a_words, b_words, stage, first, conj=False):
     for n, (a_word, b_word) in enumerate(zip(a_words, b_words)):
         results.extend(butterfly(a_word, b_word, twiddle_index(stage, first, n), conj))
     return results
+
+
+def twiddle_index4(stage, first, n):
+    """k of radix-4 butterfly n of a BFLY4 with stage s and first butterfly n0."""
+    return reverse_bits((first + n) % (1 << stage), stage) << (STAGE4_MAX - stage)
+
+
+def times_i(value, sign=1):
+    """Exact product by i (sign 1) or -i (sign -1): i x (I, Q) = (-Q, I)."""
+    return (-sign * value[1], sign * value[0])
+
+
+def butterfly4(x_words, k, conj=False):
+    """Result words S[4n] to S[4n+3] of one radix-4 butterfly: X0, X2, X1, X3."""
+    x = [unpack(word) for word in x_words]
+    a = (x[0][0] << 15, x[0][1] << 15)
+    t1, t2, t3 = (product(x[q], twiddle(q * k, conj)) for q in (1, 2, 3))
+
+    # Two rounds of exact additions
+    u0 = (a[0] + t2[0], a[1] + t2[1])
+    u1 = (a[0] - t2[0], a[1] - t2[1])
+    v0 = (t1[0] + t3[0], t1[1] + t3[1])
+    v1 = times_i((t1[0] - t3[0], t1[1] - t3[1]), 1 if conj else -1)
+    x_0 = (u0[0] + v0[0], u0[1] + v0[1])
+    x_2 = (u0[0] - v0[0], u0[1] - v0[1])
+    x_1 = (u1[0] + v1[0], u1[1] + v1[1])
+    x_3 = (u1[0] - v1[0], u1[1] - v1[1])
+    return [pack(tuple(sat16(round_shift(part, BFLY4_SHIFT)) for part in value)) for value in (x_0, x_2, x_1, x_3)]
+
+
+def bfly4(x0_words, x1_words, x2_words, x3_words, stage, first, conj=False):
+    """One BFLY4 operation: S words in order for len(x0_words) butterflies."""
+    results = []
+    for n, quad in enumerate(zip(x0_words, x1_words, x2_words, x3_words)):
+        results.extend(butterfly4(quad, twiddle_index4(stage, first, n), conj))
+    return results
+
+
+def stage_plan(points):
+    """Stages of a 2^m-point transform as (radix, stage) pairs; an odd m puts the radix-2 stage first."""
+    stages = points.bit_length() - 1
+    if points != 1 << stages or not 4 <= stages <= STAGE_MAX + 1:
+        raise ValueError("the transform needs 2^m points, m from 4 to 10")
+    plan = [(2, 0)] if stages % 2 else []
+    plan += [(4, stage) for stage in range(stages % 2, stages, 2)]
+    return plan
+
+
+def fft4_stages(words, conj=False):
+    """Radix-4 or mixed-radix constant-geometry transform as the BFLY4, BFLY and COPY passes run it.
+
+    Returns the natural-order output words, scaled by 1 / 2^m.
+    """
+    data = [int(word) & 0xFFFF_FFFF for word in words]
+    points = len(data)
+    quarter, eighth = points // 4, points // 8
+    for radix, stage in stage_plan(points):
+        if radix == 2:
+            half = points // 2
+            low, high = data[:half], data[half:]
+            data = bfly(low[:quarter], high[:quarter], stage, 0, conj) + bfly(low[quarter:], high[quarter:], stage, quarter, conj)
+            continue
+        output = []
+        for first in (0, eighth):
+            picks = [data[first + q * quarter : first + q * quarter + eighth] for q in range(4)]
+            output += bfly4(*picks, stage, first, conj)
+        data = output
+    stages = points.bit_length() - 1
+    natural = [0] * points
+    for q, word in enumerate(data):
+        natural[reverse_bits(q, stages)] = word
+    return natural
 
 
 # ============================================================================

@@ -106,7 +106,8 @@ VCLASS_CFG = 1
 VLEN_MIN = 2
 VLEN_MAX = 4096
 ALU_OPS = {0: "CORR", 1: "DESCR", 2: "ADD", 3: "SUB", 4: "MAX", 5: "MIN", 6: "THR"}
-MAC_OPS = {0: "CMAC", 1: "CMUL", 2: "MAG2", 3: "SEARCH", 4: "BFLY", 5: "COPY"}
+MAC_OPS = {0: "CMAC", 1: "CMUL", 2: "MAG2", 3: "SEARCH", 4: "BFLY", 5: "COPY", 6: "BFLY4"}
+BUTTERFLY_OPS = {"BFLY", "BFLY4"}
 ALU_CFG_COUNT = 9
 MAC_CFG_COUNT = 7
 LOAD_ONE, LOAD_TWO, LOAD_OPND, LOAD_BCAST = 0, 1, 2, 3
@@ -663,7 +664,7 @@ class Hart:
         if decoded.funct3 != VCLASS_OP:
             return False
         name = (ALU_OPS if cluster == ALU else MAC_OPS).get(decoded.funct7)
-        if name is None or (name == "BFLY" and not self.build.has_butterfly):
+        if name is None or (name in BUTTERFLY_OPS and not self.build.has_butterfly):
             return False
         if cluster == MAC:
             return not mods & 0x1C

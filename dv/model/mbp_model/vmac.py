@@ -2,6 +2,7 @@
 # vmac.py  MAC cluster queue, step timing, result FIFO and VMAC page
 # ============================================================================
 
+import dataclasses
 from fractions import Fraction
 
 from . import cmac, xbar
@@ -33,8 +34,10 @@ SEARCH_OFFSET = 8
 ELEMENT_STORE_OFFSET = 9
 DUMP_STORE_OFFSET = 11
 CLEAR_OFFSET = 7
+BFLY4_STORE_OFFSET = 11
 
 BFLY_RATE = Fraction(2)
+BFLY4_ELEMENTS = 2
 MAC_CFG_COUNT = 7
 MAC_FAULT_EVENT = 1
 MAC_FIFO_EVENT = 11
@@ -53,6 +56,7 @@ STREAMS = {
     cmac.OP_SEARCH: ("A",),
     cmac.OP_BFLY: ("A", "B", "S"),
     cmac.OP_COPY: ("A", "S"),
+    cmac.OP_BFLY4: ("A", "B", "S"),
 }
 
 
@@ -86,6 +90,9 @@ def plan(operation, start):
     """Place every step, store, update and the retire of an operation starting in cycle start."""
     operation.start = start
     if operation.config_error:
+        return
+    if operation.op == cmac.OP_BFLY4:
+        plan_bfly4(operation, start)
         return
     op = operation.op
     streams = operation.streams
@@ -138,6 +145,24 @@ def plan(operation, start):
     operation.retire = max(ends) if ends else operation.last_read() + DATA_DELAY
 
 
+def plan_bfly4(operation, start):
+    """L read steps of two paired elements at A and B, and one S step of four results per butterfly."""
+    streams = operation.streams
+    butterflies = operation.length
+    operation.rate = Fraction(1)
+    operation.per_step, operation.interval = BFLY4_ELEMENTS, 1
+    operation.steps = butterflies
+    for step in range(butterflies):
+        elements = [BFLY4_ELEMENTS * step, BFLY4_ELEMENTS * step + 1]
+        for name in ("A", "B"):
+            operation.reads.append(Access(start + READ_OFFSET + step, name, streams[name].bank, elements, "read", step))
+    for n in range(butterflies):
+        operation.stores.append(
+            Access(start + BFLY4_STORE_OFFSET + n, "S", streams["S"].bank, list(range(4 * n, 4 * n + 4)), "element", n)
+        )
+    operation.retire = operation.stores[-1].cycle + ENTER_DELAY
+
+
 # ============================================================================
 # MAC cluster
 # ============================================================================
@@ -161,6 +186,24 @@ class MacCluster(AluCluster):
     def plan(self, operation, start):
         plan(operation, start)
 
+    @staticmethod
+    def previous_end(previous, operation):
+        """A BFLY4's last butterfly holds the lanes one cycle after its last read step, except for a BFLY4."""
+        if previous.op == cmac.OP_BFLY4 and operation.op != cmac.OP_BFLY4 and not previous.config_error:
+            return previous.last_read() + 1
+        return previous.last_read()
+
+    def retire_order(self, operation, earlier, start):
+        """Rule 5: hold an operation back until its retire is at or after that of every earlier BFLY4."""
+        pending = [
+            item.retire for item in earlier if item.op == cmac.OP_BFLY4 and not item.config_error and item.retire is not None
+        ]
+        if not pending:
+            return start
+        trial = dataclasses.replace(operation, reads=[], stores=[], dumps=[], updates=[], start=None)
+        self.plan(trial, 0)
+        return max(start, max(pending) - trial.retire)
+
     def decode(self, operation):
         entry = operation.entry
         config = operation.config
@@ -180,8 +223,8 @@ class MacCluster(AluCluster):
             operation.streams[name] = xbar.Stream(config[first], config[second])
 
         try:
-            for stream in operation.streams.values():
-                stream.check()
+            for name, stream in operation.streams.items():
+                stream.check(paired=op == cmac.OP_BFLY4 and name in ("A", "B"))
             banks = [stream.bank for stream in operation.streams.values()]
             if len(set(banks)) != len(banks):
                 raise xbar.DescriptorError("two streams on one bank")
@@ -193,6 +236,18 @@ class MacCluster(AluCluster):
                 streams = operation.streams
                 if min(streams["A"].rate(), streams["B"].rate()) < 2 or streams["S"].rate() < 4:
                     raise xbar.DescriptorError("butterfly stream rates")
+            if op == cmac.OP_BFLY4:
+                streams = operation.streams
+                if streams["A"].mode != xbar.PAIRED or streams["B"].mode != xbar.PAIRED:
+                    raise xbar.DescriptorError("BFLY4 without paired A and B streams")
+                if streams["A"].distance != streams["B"].distance:
+                    raise xbar.DescriptorError("BFLY4 pair distances differ")
+                if streams["S"].rate() < 4:
+                    raise xbar.DescriptorError("BFLY4 store stream rate")
+                if operation.length % 2:
+                    raise xbar.DescriptorError("odd number of radix-4 butterflies")
+                if operation.operand & 0xF > cmac.STAGE4_MAX:
+                    raise xbar.DescriptorError("radix-4 stage above 8")
         except xbar.DescriptorError as error:
             operation.config_error = str(error)
 
@@ -227,7 +282,9 @@ class MacCluster(AluCluster):
 
         op = operation.op
         results = {}
-        if op in ACCUMULATING:
+        if op == cmac.OP_BFLY4:
+            results = self.bfly4(operation, load)
+        elif op in ACCUMULATING:
             results = self.accumulate(operation, load, used)
         elif op == cmac.OP_SEARCH:
             self.search(operation, load, used)
@@ -258,6 +315,23 @@ class MacCluster(AluCluster):
 
         if cut is None or operation.retire <= cut + 1:
             self.retires.append((operation.retire, operation.entry.pc))
+
+    def bfly4(self, operation, load):
+        """Results of the butterflies whose store is presented; A and B hold x0, x1 and x2, x3 in pairs."""
+        stage = operation.operand & 0xF
+        first = (operation.operand >> 16) & 0x1FF
+        results = {}
+        for access in operation.stores:
+            if not self.stored(operation, access):
+                continue
+            n = access.step
+            pair, second = divmod(n, 2)
+            near, far = 4 * pair + second, 4 * pair + 2 + second
+            quad = [load("A", near), load("A", far), load("B", near), load("B", far)]
+            words = cmac.butterfly4(quad, cmac.twiddle_index4(stage, first, n), operation.conj)
+            for place, word in enumerate(words):
+                results[4 * n + place] = word
+        return results
 
     def accumulate(self, operation, load, used):
         accumulators = self.accumulators

@@ -262,11 +262,12 @@ class AluCluster(ClusterPort):
             operations = [item for item in earlier if not item.is_config]
             start = earliest
             if operations:
-                start = max(start, operations[-1].last_read() + 1)
+                start = max(start, self.previous_end(operations[-1], operation) + 1)
             # Finished operations made all their accesses before this push
             recent = [item for item in self.operations[self.finished_upto:] if item.dropped_at is None and not item.is_config]
             if not operation.config_error:
                 start = self.start_rule(operation, recent, start)
+                start = self.retire_order(operation, recent, start)
             self.plan(operation, start)
         self.operations.append(operation)
         entry.start = operation.start
@@ -322,6 +323,15 @@ class AluCluster(ClusterPort):
 
     def plan(self, operation, start):
         plan(operation, start)
+
+    @staticmethod
+    def previous_end(previous, operation):
+        """Cycle of the previous operation's last read step, which rule 1 waits for."""
+        return previous.last_read()
+
+    def retire_order(self, operation, earlier, start):
+        """Start that keeps retires in program order; every ALU operation has the same depth."""
+        return start
 
     def start_rule(self, operation, earlier, start):
         """Earliest start cycle from start on that meets rules 2 to 4."""
@@ -529,7 +539,11 @@ class AluCluster(ClusterPort):
             offsets = [stream.offset(position + place) for place in range(len(access.elements))]
             if stream.mode == xbar.BITREV and stream is not operation.streams[name]:
                 self.banks.foreign_bitrev.append((access.cycle, access.bank, len(offsets) == 1))
-            if len({offset % 4 for offset in offsets}) != len(offsets) or stream.mode == xbar.BITREV and len(offsets) > 1:
+            if (
+                len({offset % 4 for offset in offsets}) != len(offsets)
+                or stream.mode == xbar.BITREV and len(offsets) > 1
+                or stream.mode == xbar.PAIRED and len(offsets) > 2
+            ):
                 refused.add(id(access))
                 continue
             for place, element in enumerate(access.elements):

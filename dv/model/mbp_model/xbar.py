@@ -28,7 +28,9 @@ XBAR_COUNT_BASE = 0x040
 # Stream descriptors
 # ============================================================================
 
-LINEAR, CIRC, BITREV = 0, 1, 2
+LINEAR, CIRC, BITREV, PAIRED = 0, 1, 2, 3
+PAIR_LOG_MIN = 2
+PAIR_LOG_MAX = 11
 
 
 class DescriptorError(Exception):
@@ -51,8 +53,10 @@ class Stream:
         self.base = word1 & 0xFFF
         self.length = (word1 >> 16) & 0x1FFF
         self.span = (word1 >> 16) & 0xF
+        self.pair_log = (word1 >> 16) & 0xF
+        self.distance = 1 << self.pair_log
 
-    def check(self):
+    def check(self, paired=False):
         if self.mode == CIRC:
             base, length = self.base, self.length
             if base % 4 or length % 4 or length == 0 or base + length > BANK_WORDS:
@@ -64,6 +68,11 @@ class Stream:
         elif self.mode == BITREV:
             if not 1 <= self.span <= 12:
                 raise DescriptorError("bit-reversed span")
+        elif self.mode == PAIRED:
+            if not paired:
+                raise DescriptorError("paired stream on an operation other than BFLY4")
+            if not PAIR_LOG_MIN <= self.pair_log <= PAIR_LOG_MAX:
+                raise DescriptorError("log2 J outside 2 to 11")
         elif self.mode != LINEAR:
             raise DescriptorError("reserved mode")
 
@@ -71,6 +80,8 @@ class Stream:
         """Elements per cycle that this stream allows."""
         if self.mode == BITREV:
             return 1
+        if self.mode == PAIRED:
+            return 2
         if self.stride % 2:
             return 4
         return 2 if self.stride % 4 == 2 else 1
@@ -80,6 +91,9 @@ class Stream:
             return (self.start + n * self.stride) % BANK_WORDS
         if self.mode == CIRC:
             return self.base + (self.start - self.base + n * self.stride) % self.length
+        if self.mode == PAIRED:
+            run, place = divmod(n, 4)
+            return (self.start + 2 * run + (place & 1) + (self.distance if place & 2 else 0)) % BANK_WORDS
         size = 1 << self.span
         low = n % size
         reversed_low = int(format(low, f"0{self.span}b")[::-1], 2)
