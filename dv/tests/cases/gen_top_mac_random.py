@@ -18,7 +18,8 @@ ALU_BANKS = range(0, 4)
 MAC_BANKS = range(4, 8)
 MAC_CONJ = 1
 MAC_CLR = 2
-OPS = {"CMAC": 0, "CMUL": 1, "MAG2": 2, "SEARCH": 3, "BFLY": 4, "COPY": 5}
+OPS = {"CMAC": 0, "CMUL": 1, "MAG2": 2, "SEARCH": 3, "BFLY": 4, "COPY": 5, "BFLY4": 6}
+PAIRED = 3
 STREAM_WORDS = {"A": (0, 1), "B": (2, 3), "S": (4, 5)}
 LENGTHS = [2, 3, 4, 5, 7, 8, 16, 33, 64, 100, 250, 512]
 
@@ -34,11 +35,17 @@ def fast_descriptor(generator, bank, rate):
     return (generator.randrange(4096) | (bank << 12) | ((stride & 0xFFF) << 18), 0)
 
 
-def mac_operation(generator):
+def paired_descriptor(generator, bank, log2_j):
+    return (generator.randrange(4096) | (bank << 12) | (PAIRED << 16), log2_j << 16)
+
+
+def mac_operation(generator, bfly4=0.0):
     """One MAC operation as (lines of assembly, comment, whether it pushes a result)."""
     banks = generator.sample(list(MAC_BANKS), 3)
     length = generator.choice(LENGTHS) if generator.random() < 0.97 else 4096
     kind = generator.choice(["CMAC", "CMAC", "CMUL", "MAG2", "SEARCH", "BFLY", "BFLY", "COPY"])
+    if bfly4 and generator.random() < bfly4:
+        kind = "BFLY4"
     lines = []
 
     def config(index, value):
@@ -48,9 +55,9 @@ def mac_operation(generator):
     operand = 0
     streams = {"A": banks[0]}
     words = {}
-    if kind in ("CMAC", "CMUL", "BFLY"):
+    if kind in ("CMAC", "CMUL", "BFLY", "BFLY4"):
         streams["B"] = banks[1]
-    if kind in ("CMUL", "BFLY", "COPY"):
+    if kind in ("CMUL", "BFLY", "COPY", "BFLY4"):
         streams["S"] = banks[2]
     if kind in ("CMAC", "MAG2"):
         period = generator.choice([0, 0, 1, 2, 3, 4, 5, 8, 12, 16, 64])
@@ -65,6 +72,14 @@ def mac_operation(generator):
         length = min(length, 2048)
         for name, rate in (("A", 2), ("B", 2), ("S", 4)):
             words[name] = fast_descriptor(generator, streams[name], rate)
+    elif kind == "BFLY4":
+        operand = generator.randrange(9) | (generator.randrange(512) << 16)
+        mods = MAC_CONJ if generator.random() < 0.5 else 0
+        length = 2 * max(1, min(length, 1024) // 2)
+        log2_j = generator.randrange(2, 12)
+        words["A"] = paired_descriptor(generator, streams["A"], log2_j)
+        words["B"] = paired_descriptor(generator, streams["B"], log2_j)
+        words["S"] = fast_descriptor(generator, streams["S"], 4)
     else:
         mods = MAC_CONJ if generator.random() < 0.3 else 0
         operand = generator.getrandbits(32) if kind != "CMUL" else 0
@@ -149,6 +164,7 @@ def main():
     parser.add_argument("--alu-count", type=int, default=30, help="ALU operations mixed in")
     parser.add_argument("--name", required=True, help="program name, for example top_mac_random_1")
     parser.add_argument("--takes", type=float, default=0.0, help="chance that a MAC bank is lent to the DMA after an operation")
+    parser.add_argument("--bfly4", type=float, default=0.0, help="chance that a MAC operation is a BFLY4")
     args = parser.parse_args()
     generator = random.Random(args.seed)
 
@@ -158,7 +174,7 @@ def main():
     body = []
     for cluster in order:
         if cluster == "mac":
-            lines, kind = mac_operation(generator)
+            lines, kind = mac_operation(generator, args.bfly4)
             body.append(f"# MAC {kind}")
         else:
             lines, kind = alu_operation(generator)
@@ -176,7 +192,7 @@ def main():
         f"# {args.name}.S  Random MAC and ALU code, made by gen_top_mac_random.py (seed {args.seed})",
         banner,
         "",
-        '#include "top_macros.inc"',
+        '#include "top_fft4_macros.inc"' if args.bfly4 else '#include "top_macros.inc"',
         "",
         "        .equ    LOAD_LIST,      0x00001000",
         "        .equ    SAVE_LIST,      0x00001100",
