@@ -747,6 +747,8 @@ def check_expectations(model, expectations, limits=()):
                              and operation.streams["A"].start - operation.streams["A"].base + operation.length > operation.streams["A"].length),
         "bitrev_continued": sum(1 for _, _, accepted in model.banks.foreign_bitrev if accepted),
         "bitrev_continue_refused": sum(1 for _, _, accepted in model.banks.foreign_bitrev if not accepted),
+        "paired_continued": sum(1 for _, _, accepted in model.banks.foreign_paired if accepted),
+        "paired_continue_refused": sum(1 for _, _, accepted in model.banks.foreign_paired if not accepted),
         "reset_edge_beat": sum(1 for channel in model.front_end.channels for first, last in channel.reset_windows
                                if first > 0 and any(cycle == last + 1 for cycle, _ in channel.accepted)),
     }

@@ -539,6 +539,8 @@ class AluCluster(ClusterPort):
             offsets = [stream.offset(position + place) for place in range(len(access.elements))]
             if stream.mode == xbar.BITREV and stream is not operation.streams[name]:
                 self.banks.foreign_bitrev.append((access.cycle, access.bank, len(offsets) == 1))
+            if stream.mode == xbar.PAIRED and stream is not operation.streams[name]:
+                self.banks.foreign_paired.append((access.cycle, access.bank, len(offsets) <= 2))
             if (
                 len({offset % 4 for offset in offsets}) != len(offsets)
                 or stream.mode == xbar.BITREV and len(offsets) > 1

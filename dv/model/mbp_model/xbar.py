@@ -196,9 +196,10 @@ class Banks:
         # after a DMA or front-end access, whose stream the model does not follow
         self.generators = [[Stream(0, 0), 0] for _ in range(BANKS)]
 
-        # Steps that continued a bit-reversed stream of another operation, as
-        # (cycle, bank, accepted)
+        # Steps that continued a bit-reversed or paired stream of another
+        # operation, as (cycle, bank, accepted)
         self.foreign_bitrev = []
+        self.foreign_paired = []
         self.read_events = [[] for _ in range(BANKS)]
         self.write_events = [[] for _ in range(BANKS)]
         self.count_writes = {}
