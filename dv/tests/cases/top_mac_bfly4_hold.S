@@ -96,9 +96,58 @@ main:
         HOLD_CASE 14, 3
         HOLD_CASE 15, 4
 
+# A CMAC with a configuration error (a dump period above 4096) right behind
+# a BFLY4 starts when rule 1 allows and is not held by rule 5. Its fault is
+# taken as an interrupt in a run of nops, which places it to the cycle, and
+# it cuts the BFLY4 before its last stores.
+        la      t0, handler
+        csrw    mtvec, t0
+        li      t0, 0x20000
+        csrs    mie, t0
+        csrsi   mstatus, 8
+        li      s4, DESC0(448, 2, LINEAR, 1)
+        li      s7, DESC0(32, 4, LINEAR, 1)
+        li      s8, POST(4097, 0)
+        li      a0, 16
+        li      a1, BFLY_OPERAND(3, 0)
+        VMCFGR  CFG_A0, s1
+        VMCFGR  CFG_B0, s3
+        VMCFGR  CFG_S0, s4
+        la      s9, error_done
+error_op:
+        VMAC    MOP_BFLY4, 0
+        VMCFGR  CFG_A0, s5
+        VMCFGR  CFG_B0, s6
+        VMCFGR  CFG_S0, s7
+        VMCFGR  CFG_POST, s8
+        VMACR   MOP_CMAC, 0
+        .rept   40
+        nop
+        .endr
+        li      a0, 5
+        j       mbp_exit
+error_done:
+        csrci   mstatus, 8
+        li      t0, 0x80000011
+        EXPECT_REG s10, t0, 6
+        li      t0, MBP_VSEQ_RETIRED(MBP_VMAC_BASE)
+        lw      t1, 0(t0)
+        EXPECT_REG t1, s11, 7
+
 # Results out
         OWN_BANKS MBP_OWN_TRANSFER, 2, 4, MBP_OWNER_MAC, MBP_OWNER_DMA
         DMA_RUN SAVE_LIST, 3
         li      a0, 1
         mv      ra, s0
         ret
+
+# Record the cause and the fault PC, clear the fault and resume at s9
+handler:
+        csrr    s10, mcause
+        li      t0, MBP_VSEQ_FAULT_PC(MBP_VMAC_BASE)
+        lw      t1, 0(t0)
+        li      t0, MBP_VSEQ_CTRL(MBP_VMAC_BASE)
+        li      t2, MBP_VSEQ_CTRL_CLEAR
+        sw      t2, 0(t0)
+        csrw    mepc, s9
+        mret
