@@ -50,20 +50,17 @@ def rom(k, conj=False):
 
 def reference_butterfly4(x, k, conj=False):
     """X_j = sum over q of x_q W(qk) (-i)^(jq), or (+i)^(jq) with CONJ, exact, then rnd(X / 2^17)."""
-    terms = [complex(*x[0]) * 32768]
+    terms = [(x[0][0] * 32768, x[0][1] * 32768)]
     for q in (1, 2, 3):
         w = rom(q * k, conj)
-        real = x[q][0] * w[0] - x[q][1] * w[1]
-        imag = x[q][0] * w[1] + x[q][1] * w[0]
-        terms.append((real, imag))
-    terms[0] = (x[0][0] * 32768, x[0][1] * 32768)
+        terms.append((x[q][0] * w[0] - x[q][1] * w[1], x[q][0] * w[1] + x[q][1] * w[0]))
     rotation = 1j if conj else -1j
     results = []
     for j in (0, 2, 1, 3):
         real, imag = 0, 0
         for q in range(4):
+            # Rotation by one of 1, -1, i and -i, applied on integers
             factor = rotation ** ((j * q) % 4)
-            # factor is one of 1, -1, i, -i; apply it on integers
             c, d = round(factor.real), round(factor.imag)
             real += c * terms[q][0] - d * terms[q][1]
             imag += c * terms[q][1] + d * terms[q][0]
@@ -124,7 +121,7 @@ class Arithmetic(unittest.TestCase):
             self.assertEqual(got, reference_butterfly4(x, k, conj), (x, k, conj))
 
     def test_hand_values(self):
-        # k = 0: X0 = (1 + 2 + 3 + 4) x 2^15 W(0)-ish / 2^17, the twiddle 32767 loses a little
+        # Four equal samples at k = 0 sum in X0 alone, and W(0) = 32767 costs less than half an LSB
         x = [word(4000, 0), word(4000, 0), word(4000, 0), word(4000, 0)]
         self.assertEqual([parts(value) for value in cmac.butterfly4(x, 0)], [(4000, 0), (0, 0), (0, 0), (0, 0)])
         # A lone x0 spreads equally: 2^15 x0 / 2^17 = x0 / 4, 6 / 4 = 1.5 rounds to 2, 10 / 4 = 2.5 to 2

@@ -1,5 +1,5 @@
 # ============================================================================
-# top_mac_bfly4_edge.S  Paired streams at the bank end and at the smallest J
+# top_mac_bfly4_edge.S  Paired streams at the bank end and smallest J
 # ============================================================================
 
 #include "top_fft4_macros.inc"
