@@ -90,6 +90,29 @@ main:
         VMCFG   CFG_S0, DESC0(64, 0, LINEAR, 1)
         CONFIG_FAULT 46, MOP_BFLY4
 
+# Illegal BFLY4 encodings trap without reaching the cluster: modifier bit
+# 2, and a length of 1
+        la      s3, mods_done
+mods_op:
+        VMAC    MOP_BFLY4, 4
+        li      a0, 60
+        j       mbp_exit
+mods_done:
+        EXPECT  s4, 2, 61
+        la      t6, mods_op
+        EXPECT_REG s7, t6, 62
+        li      a0, 1
+        la      s3, length_done
+length_op:
+        VMAC    MOP_BFLY4, 0
+        li      a0, 63
+        j       mbp_exit
+length_done:
+        EXPECT  s4, 2, 64
+        la      t6, length_op
+        EXPECT_REG s7, t6, 65
+        li      a0, 4
+
 # The correct setup runs, so only the setups above were refused. Its
 # results go above the offsets that the refused operations would have
 # written.
