@@ -88,6 +88,7 @@ class Operation:
     cut: int = None
     faulting: bool = False
     refused: tuple = None
+    planned_end: tuple = None
 
     @property
     def is_config(self):
@@ -103,6 +104,14 @@ class Operation:
     def last_access(self, bank):
         cycles = [access.cycle for access in self.presented(self.reads + self.stores) if access.bank == bank]
         return max(cycles, default=None)
+
+    def last_planned(self):
+        """Cycle of the last planned access, kept because the plan of a long operation is large."""
+        key = (self.start, len(self.reads), len(self.stores))
+        if self.planned_end is None or self.planned_end[0] != key:
+            cycles = [access.cycle for access in self.reads + self.stores] + [self.start]
+            self.planned_end = (key, max(cycles))
+        return self.planned_end[1]
 
     def last_store(self):
         return max((access.cycle for access in self.presented(self.stores)), default=None)
@@ -492,7 +501,7 @@ class AluCluster(ClusterPort):
                 continue
             # A fault found later has F >= bound + 2 (a configuration error)
             # and can still keep an operation from retiring up to F + 1.
-            last = max([access.cycle for access in operation.reads + operation.stores] + [operation.start])
+            last = operation.last_planned()
             if not final and operation.cut is None and (last > bound or operation.retire > bound + 3):
                 return
             # A cut known ahead of time (a later configuration error) leaves
