@@ -88,6 +88,7 @@ class Operation:
     cut: int = None
     faulting: bool = False
     refused: tuple = None
+    planned_end: tuple = None
 
     @property
     def is_config(self):
@@ -103,6 +104,14 @@ class Operation:
     def last_access(self, bank):
         cycles = [access.cycle for access in self.presented(self.reads + self.stores) if access.bank == bank]
         return max(cycles, default=None)
+
+    def last_planned(self):
+        """Cycle of the last planned access, kept because the plan of a long operation is large."""
+        key = (self.start, len(self.reads), len(self.stores))
+        if self.planned_end is None or self.planned_end[0] != key:
+            cycles = [access.cycle for access in self.reads + self.stores] + [self.start]
+            self.planned_end = (key, max(cycles))
+        return self.planned_end[1]
 
     def last_store(self):
         return max((access.cycle for access in self.presented(self.stores)), default=None)
@@ -262,11 +271,12 @@ class AluCluster(ClusterPort):
             operations = [item for item in earlier if not item.is_config]
             start = earliest
             if operations:
-                start = max(start, operations[-1].last_read() + 1)
+                start = max(start, self.previous_end(operations[-1], operation) + 1)
             # Finished operations made all their accesses before this push
             recent = [item for item in self.operations[self.finished_upto:] if item.dropped_at is None and not item.is_config]
             if not operation.config_error:
                 start = self.start_rule(operation, recent, start)
+                start = self.retire_order(operation, recent, start)
             self.plan(operation, start)
         self.operations.append(operation)
         entry.start = operation.start
@@ -322,6 +332,15 @@ class AluCluster(ClusterPort):
 
     def plan(self, operation, start):
         plan(operation, start)
+
+    @staticmethod
+    def previous_end(previous, operation):
+        """Cycle of the previous operation's last read step, which rule 1 waits for."""
+        return previous.last_read()
+
+    def retire_order(self, operation, earlier, start):
+        """Start that keeps retires in program order; every ALU operation has the same depth."""
+        return start
 
     def start_rule(self, operation, earlier, start):
         """Earliest start cycle from start on that meets rules 2 to 4."""
@@ -482,7 +501,7 @@ class AluCluster(ClusterPort):
                 continue
             # A fault found later has F >= bound + 2 (a configuration error)
             # and can still keep an operation from retiring up to F + 1.
-            last = max([access.cycle for access in operation.reads + operation.stores] + [operation.start])
+            last = operation.last_planned()
             if not final and operation.cut is None and (last > bound or operation.retire > bound + 3):
                 return
             # A cut known ahead of time (a later configuration error) leaves
@@ -529,7 +548,13 @@ class AluCluster(ClusterPort):
             offsets = [stream.offset(position + place) for place in range(len(access.elements))]
             if stream.mode == xbar.BITREV and stream is not operation.streams[name]:
                 self.banks.foreign_bitrev.append((access.cycle, access.bank, len(offsets) == 1))
-            if len({offset % 4 for offset in offsets}) != len(offsets) or stream.mode == xbar.BITREV and len(offsets) > 1:
+            if stream.mode == xbar.PAIRED and stream is not operation.streams[name]:
+                self.banks.foreign_paired.append((access.cycle, access.bank, len(offsets) <= 2))
+            if (
+                len({offset % 4 for offset in offsets}) != len(offsets)
+                or stream.mode == xbar.BITREV and len(offsets) > 1
+                or stream.mode == xbar.PAIRED and len(offsets) > 2
+            ):
                 refused.add(id(access))
                 continue
             for place, element in enumerate(access.elements):
