@@ -123,3 +123,52 @@ yet written is marked as such. Every named test runs in ``make test``.
      - High
      - The channel counts as running for the guard while it holds an input or output that is neither stored nor lost, and in the cycle in which an output enters its bank.
      - top_trig_guard_disable (trigger on the last output waiting behind a held bank, TRIG_STALE pending while it is stored, job 9 cycles after the sample), and the running assertions of the channel checker in every front-end test
+
+Radix-4 and mixed-radix transforms
+==================================
+
+The plan of the radix-4 butterfly (BFLY4) and the paired stream mode was
+reviewed once, before design work, by a reviewer who had only the
+requirements, the plan and the specification's radix-2 butterfly and
+element-rate rules. The findings and the tests that cover them are given
+in the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 7 30 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-15
+     - The last stage of a 16-point transform (BFLY4, two butterflies) is followed by a SEARCH on another bank. Every start condition holds after the BFLY4's last read step, so the SEARCH takes lanes 0 to 3 while the second butterfly of the last pair still needs them, and a short operation behind the BFLY4 can retire before it.
+     - High
+     - The sequencer counts a BFLY4's last element group one cycle after its last read step for every following operation but a BFLY4. Every depth-based rule uses each operation's own depth, and an operation behind a BFLY4 does not retire before it.
+     - top_mac_bfly4_seq (a BFLY4 followed at once by SEARCH, CMAC, MAG2, COPY and BFLY on other banks, and a hand-over to the DMA by a retire-counter poll), top_mac_bfly4_hold (faults while an operation is held behind a BFLY4)
+   * - DR-16
+     - For N = 16 at stage 0, x[1] and x[9] arrive in cycle c and butterfly 1 is formed in c+2, so a register that holds one cycle's samples for one cycle has lost them.
+     - Medium
+     - The x0 and x2 of the first step of a pair are held for two cycles.
+     - top_mac_fft4_sizes (16 points), top_mac_fft4 (every stage of 1,024 points), mac_datapath
+   * - DR-17
+     - The twiddle reads per cycle were left open, so the ROM could have been sized for two reads a cycle.
+     - Medium
+     - One butterfly per cycle reads W(k), W(2k) and W(3k), three reads a cycle.
+     - top_mac_bfly4_edge, top_mac_bfly4_random_1, top_mac_bfly4_random_2 (random stages), ``make synth`` of the MAC cluster
+   * - DR-18
+     - A mixed-radix program that rewrites only the bank fields of its descriptors runs its BFLY stage on paired streams and gets a wrong result with no fault. Paired A and B with different J, and an odd butterfly count, also passed.
+     - Medium
+     - Only BFLY4 takes paired streams. BFLY4 needs paired A and B with equal J, an S stream of 4 elements per cycle, an even count and a stage of at most 8. Anything else is a configuration error.
+     - top_mac_bfly4_fault (each configuration error with its fault, PC and no store), top_mac_paired_cont (refused first steps that continue a paired stream)
+   * - DR-19
+     - The plan gave every stage as two operations of N/8 butterflies, which is wrong for the radix-2 stage of a mixed-radix transform.
+     - Low
+     - A BFLY stage is two operations of N/4 butterflies, and it comes first in a mixed-radix transform.
+     - top_mac_fft4_sizes (32, 128 and 512 points, bit-exact, SQNR reported)
+   * - DR-20
+     - Two chained carry-propagate adds across lanes take some 2.2 ns of the 2.713 ns period.
+     - Low
+     - The 4-point DFT takes a pipeline stage of its own, and the BFLY4 depth in the specification counts it.
+     - ``make synth`` (MAC datapath met), ``make pnr PNR_UNIT=mbp_cmac``
