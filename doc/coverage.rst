@@ -187,19 +187,17 @@ Results
 =======
 
 The figures below were measured by ``make coverage COVERAGE_GATE=1`` in a
-run of ``.ci/run`` on a clean clone of commit ``b8ee1cd``, with six test
-jobs. All 232 seeds of the test list ran, as in ``make test``, and all
-passed and were counted. All 28 cover points were hit and the gate was
-met.
+run of ``.ci/run`` on a clean clone of commit ``19d053d``, whose RTL is
+that of release 1.0, with the default of eight test jobs. All 236 seeds of
+the test list ran, as in ``make test``, and all passed and were counted.
+All 30 cover points were hit and the gate was met.
 
 The top-level testbench is built once for each of its five parameter sets,
 with every hook file built in, and each unit testbench once. In that run
-the coverage stage took 28 minutes, and the whole of ``.ci/run`` took 29
-minutes, because the other stages ran beside coverage. Other simulations,
-synthesis and layout ran on the machine at the same time, with a load
-average of 38 at the start and 15 at the end. Each build of the top-level
-testbench took three and a half to eight minutes in that run, and every
-top-level seed runs its reference model again, as in ``make test``.
+the coverage stage took 21 minutes, and the whole of ``.ci/run`` took 26.9
+minutes, because the other stages ran beside coverage. Layout runs and
+other simulations ran on the machine at the same time. Every top-level
+seed runs its reference model again, as in ``make test``.
 
 The following table gives the figures per unit after the exclusions.
 
@@ -248,8 +246,8 @@ The following table gives the figures per unit after the exclusions.
      - 96 / 96 (100.0%)
      - 0
    * - top
-     - 71 / 71 (100.0%)
-     - 61 / 61 (100.0%)
+     - 72 / 72 (100.0%)
+     - 62 / 62 (100.0%)
      - 0
    * - vlsu
      - 153 / 153 (100.0%)
@@ -264,8 +262,8 @@ The following table gives the figures per unit after the exclusions.
      - 220 / 226 (97.3%)
      - 0
    * - Total
-     - 4,075 / 4,083 (99.8%)
-     - 4,577 / 4,601 (99.5%)
+     - 4,076 / 4,084 (99.8%)
+     - 4,578 / 4,602 (99.5%)
      - 27
 
 The largest holes are the saturation at the positive limit of the front
@@ -274,7 +272,7 @@ branch of one MAC lane, the default arm of the twiddle ROM and a default
 arm in ``mbp_evt.sv``. They are reported in ``build/coverage/holes.txt``.
 
 The empty default arm of the configuration decode in ``mbp_vseq.sv`` was
-hit in the run on commit ``a57205b`` and is not hit in this one. The
+hit in the run on commit ``a57205b`` and is not hit in the runs since. The
 earlier hit most likely came from random start values, which the coverage
 simulator draws from its seed and the testbench's set of variables, and
 that set changed when the hook files were built in. This was not

@@ -14,12 +14,15 @@ flow from the synthesis netlist at the slow (WC) and fast (BC) corners,
 started by ``make pnr``. The tools that run each step are listed in
 ``tools/README.rst``.
 
-The full build has more than 40,000 cells, so it is laid out unit by unit.
-Every unit is taken from the same layout settings (``syn/config.mk``) and
-the same constraints (``syn/mbp_top.sdc``), with the unit as the top module
-(``make pnr PNR_UNIT=mbp_ctl``). The ALU cluster (``mbp_calu``, some 51,000
-cells) is itself over 40,000 cells, and its lane count is fixed in the
-package, so it cannot yet be run at reduced size.
+The full build has more than 40,000 cells, so it is signed off unit by
+unit. Each of the 13 units that ``mbp_top`` instantiates is laid out alone
+at full size, with the unit as the top module (``make pnr
+PNR_UNIT=mbp_ctl``), and the whole default build is also laid out as one
+block (``make pnr PNR_UNIT=mbp_top``). Every layout is taken from the same
+layout settings (``syn/config.mk``) and the same constraints
+(``syn/mbp_top.sdc``). The clusters are laid out through their wrappers
+(``mbp_alu_cluster`` and ``mbp_mac_cluster``), so both versions of the
+sequencer and of the load and store unit are laid out.
 
 The routed netlist of each unit is proved equal to the RTL of that unit by
 the equivalence checker (``make lec PNR_UNIT=mbp_ctl``), which compares the
@@ -77,22 +80,36 @@ below.
      - 4.0 fF
      - Every output
 
-One timing exception is used. ``rst_ni`` is cut by a false path in
+Two timing exceptions are used. ``rst_ni`` is cut by a false path in
 ``syn/mbp_top.sdc`` because its net reaches every control register of the
 block with no buffer tree until placement builds one. Its timing before
 then would be that of an unbuffered net of some 20,000 loads. The layout
 flow removes the cut at the end of floorplanning
 (``syn/floorplan_post.tcl``), so ``rst_ni`` is timed like every other input
-from placement on. No multicycle path and no other false path is given.
+from placement on.
+
+Paths from an input to an output are timed on a second virtual clock,
+``clk_feed``, with the same port budget and no latency, and the paths from
+``clk_port`` to ``clk_port`` and between ``clk_feed`` and the other two
+clocks are false paths. Such a path starts and ends at the integrator's
+registers on one tree, so the spread of the block's own tree between its
+early and late arrival does not bear on it. Timed on ``clk_port``, the
+combinational path from ``rst_ni`` to the antenna ``tready`` outputs failed
+hold by 34.7 ps in the first layout of the whole block, at the fast
+corner, although its delay stayed within the budget, and the hold buffers
+it needed broke its setup at the slow corner. A path from port to port
+keeps 543 ps for setup (2713 ps less both maximum port delays) and must be
+longer than -30 ps for hold. No multicycle path and no other false path is
+given.
 
 Synthesis Results
 =================
 
 The figures below were measured by ``make synth`` (default build) and
 ``make synth SYNTH_BUILD=min`` (the build with the front end, the code
-generator and the butterfly removed) on the RTL of commit ``a57205b``, with
-every unit built. Area counts cells and macros. The table below gives the
-whole design.
+generator and the butterfly removed) on commit ``e33cf69``, whose RTL and
+constraints are those of release 1.0. Area counts cells and macros. The
+table below gives the whole design.
 
 .. list-table::
    :header-rows: 1
@@ -103,28 +120,28 @@ whole design.
      - Minimal build
      - Target
    * - Cells, macros included
-     - 328,559
-     - 187,078
+     - 328,579
+     - 186,425
      -
    * - Registers (flop bits)
-     - 47,588
-     - 28,672
+     - 47,591
+     - 28,673
      -
    * - Macros
      - 152
      - 152
      -
    * - Area
-     - 117,655.7 um²
-     - 98,727.4 um²
+     - 117,627.6 um²
+     - 98,789.4 um²
      -
    * - Of which macros
      - 73,612.8 um²
      - 73,612.8 um²
      -
    * - Worst slack, netlist timing
-     - +189.3 ps
-     - +48.7 ps
+     - +60.0 ps
+     - +129.6 ps
      - 0 ps
    * - Total negative slack, netlist timing
      - 0.0 ps
@@ -135,18 +152,16 @@ whole design.
      - 0
      - 0
    * - Worst slack, synthesis estimate of the layout
-     - +1 ps
-     - +2 ps
+     - +81.0 ps
+     - +50.0 ps
      - 0 ps
 
 Two slack figures are given. The netlist timing uses ideal clocks and wires
 estimated from fan-out, with no buffering or sizing. The synthesis estimate
 adds the buffering and repair that layout will do. Synthesis trades any
 slack beyond its own estimate for area, so the netlist timing of one unit
-moves from run to run when another unit changes. In the runs of this
-landing the same sequencer RTL gave +48.7 ps to +254.3 ps, and the code
-generator, before its change in section Worst Paths, -22.8 ps to +226.6 ps.
-The layout of a unit is the figure that counts for release.
+moves from run to run when another unit changes. The layouts of section
+Layout Results are the figures that count for the release.
 
 The units are kept as modules of their own in synthesis, so that each can
 be counted. The table below gives their figures from the same two runs. A
@@ -165,163 +180,163 @@ unit's slack is that of the worst path ending in it.
      - Slack, minimal build (ps)
      - Failing, minimal build
    * - mbp_ctl
-     - 17,099
-     - 2,458
-     - 31,817.3
-     - +189.3
+     - 17,084
+     - 2,460
+     - 31,814.1
+     - +60.0
      - 0
-     - +288.4
+     - +159.4
      - 0
    * - mbp_vseq (ALU)
-     - 6,212
+     - 6,264
      - 1,271
-     - 841.7
-     - +206.7
+     - 841.1
+     - +291.7
      - 0
-     - +48.7
+     - +162.2
      - 0
    * - mbp_vlsu (ALU)
-     - 6,129
+     - 6,121
      - 1,807
-     - 910.9
-     - +371.7
+     - 910.2
+     - +415.8
      - 0
-     - +681.5
+     - +704.0
      - 0
    * - mbp_calu
-     - 63,347
+     - 63,310
      - 6,632
-     - 7,985.7
-     - +350.5
+     - 7,979.9
+     - +367.4
      - 0
-     - +357.8
+     - +342.6
      - 0
    * - mbp_mac_cluster
-     - 58
+     - 38
      - 0
-     - 7.1
+     - 3.9
      - none
      - 0
      - none
      - 0
    * - mbp_vseq (MAC)
-     - 5,634
+     - 5,711
      - 1,209
-     - 772.6
-     - +394.9
+     - 770.5
+     - +291.6
      - 0
-     - +146.8
+     - +139.6
      - 0
    * - mbp_vlsu (MAC)
-     - 4,131
+     - 4,135
      - 1,258
-     - 615.0
-     - +358.4
+     - 615.4
+     - +383.3
      - 0
-     - +531.4
+     - +575.5
      - 0
    * - mbp_cmac
-     - 26,712
+     - 26,565
      - 3,098
-     - 3,643.4
-     - +205.0
+     - 3,627.8
+     - +154.8
      - 0
-     - +129.8
+     - +129.6
      - 0
    * - mbp_mem
-     - 20,153
+     - 20,162
      - 1,104
-     - 46,564.8
-     - +378.1
+     - 46,570.3
+     - +279.8
      - 0
-     - +134.2
+     - +238.0
      - 0
    * - mbp_xbar
      - 14,377
      - 2,433
-     - 2,056.6
-     - +515.2
+     - 2,057.2
+     - +522.4
      - 0
-     - +619.2
+     - +629.3
      - 0
    * - mbp_dma
-     - 21,544
+     - 21,461
      - 5,941
-     - 3,155.9
-     - +366.0
+     - 3,158.9
+     - +451.5
      - 0
-     - +551.4
+     - +467.7
      - 0
    * - mbp_dma_host
-     - 587
+     - 585
      - 169
-     - 85.7
-     - +1278.1
+     - 85.6
+     - +1155.0
      - 0
-     - +1347.8
+     - +1187.0
      - 0
    * - mbp_dma_mbx
-     - 1,071
+     - 1,067
      - 288
-     - 152.9
-     - +1577.8
+     - 152.3
+     - +1441.6
      - 0
-     - +1604.0
+     - +1398.6
      - 0
    * - mbp_dfe
-     - 67,147
+     - 67,090
      - 13,368
-     - 9,823.8
-     - +221.6
+     - 9,816.0
+     - +153.5
      - 0
      - absent
      - -
    * - mbp_evt
-     - 20,802
+     - 21,105
      - 2,704
-     - 2,577.5
-     - +499.5
+     - 2,588.2
+     - +569.8
      - 0
-     - +714.0
+     - +551.2
      - 0
    * - mbp_regdec
-     - 253
+     - 286
      - 9
-     - 31.4
-     - +1886.8
+     - 32.9
+     - +1831.6
      - 0
-     - +1957.9
+     - +1764.1
      - 0
    * - mbp_glb
-     - 49
-     - 6
-     - 5.2
-     - +1769.1
+     - 61
+     - 7
+     - 6.5
+     - +1687.7
      - 0
-     - +1794.3
+     - +1645.2
      - 0
    * - mbp_cgen
-     - 53,126
+     - 53,047
      - 3,833
-     - 6,597.6
-     - +196.7
+     - 6,587.7
+     - +257.5
      - 0
      - absent
      - -
    * - mbp_top
-     - 128
+     - 110
      - 0
-     - 10.4
-     - +1373.3
+     - 9.2
+     - +1344.5
      - 0
      - +1424.0
      - 0
 
 Every unit meets 2.713 ns in both runs. The smallest margins are those of
-the ALU cluster's sequencer in the minimal build (+48.7 ps, from the queue
-level to the decoded instruction of the next step) and of the controller
-in the default build (+189.3 ps, from the register-bus request to the ITCM
-macro address).
+the controller in the default build (+60.0 ps, from the register-bus
+request to ``mtval`` through the trap of the memory stage) and of the MAC
+datapath in the minimal build (+129.6 ps, from the load path's B operand
+into a lane's partial product).
 
 Worst Paths
 ===========
@@ -504,152 +519,186 @@ the state of one context to that of another (23 levels).
 Layout Results
 ==============
 
-The units in the table below were each taken through the full flow by
-``make pnr PNR_UNIT=<unit> PNR_CORES=3``, one unit at a time, and the
-routed netlist of each was then checked by ``make lec PNR_UNIT=<unit>``. The
-runs used the RTL, layout settings and constraints of commit ``2b37e6c``
-with the flow of commit ``8650dd0``, which aligns the port clock with the
-built tree (section Constraints). ``mbp_mem`` was run again on commit
-``119c153`` and ``mbp_ctl`` on commit ``a57205b``, after the timing changes
-of section Worst Paths, and their rows give those runs. ``mbp_xbar`` has
-changed since its run (its bank grants are registered with the next core
-reset), and its figures belong to the older RTL. Each unit is synthesized alone with its
-default parameters, so ``mbp_vseq`` and ``mbp_vlsu`` are the versions of
-the ALU cluster. The cell count is that of this synthesis, before any
-buffering or repair, and it differs from the figures of section Synthesis
-Results, in which the units are built inside the full design.
+Every layout below was run by ``make pnr PNR_UNIT=<unit> PNR_CORES=<n>``
+and its routed netlist checked by ``make lec PNR_UNIT=<unit>``, on commit
+``5ea2c08``, whose RTL, constraints and layout settings are those of release
+1.0. ``mbp_top`` is the whole default build, laid out as one block with its
+152 SRAM macros. The other rows are the 13 units that ``mbp_top``
+instantiates, each laid out alone from the same settings and constraints
+with its default parameters. The clusters are laid out as
+``mbp_alu_cluster`` and ``mbp_mac_cluster``, so both versions of
+``mbp_vseq`` and ``mbp_vlsu`` lie inside a layout. Every module of
+``rtl/`` other than ``mbp_top`` itself lies inside a unit layout that
+passes every check and is proved equal to its RTL. No unit was run at a
+reduced size.
 
-Earlier layout runs timed the ports against a port clock of latency 0,
-because the flow setting that was meant to align it was not read. The
-figures below replace theirs.
-
-Slacks are the worst after detailed route over both corners, with the
-corner of the worst path in parentheses.
+Instances are those of the routed layout, buffers, tap and fill cells
+included. Slacks are the worst after detailed route over both corners, the
+setup slack at the slow corner (WC) and the hold slack at the fast corner
+(BC). The table below gives the results.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 9 12 12 10 12 33
+   :widths: 18 11 7 11 11 9 10 10 13
 
-   * - Unit
-     - Cells
+   * - Layout
+     - Instances
+     - Macros
      - Setup slack (ps)
      - Hold slack (ps)
      - Router DRC violations
+     - Unrouted nets
+     - Slew, cap, fan-out violations
      - Equivalence
-     - Command
+   * - ``mbp_top``
+     - 388,800
+     - 152
+     - +31.8
+     - +23.3
+     - 0
+     - 0
+     - 136
+     - not run
    * - ``mbp_ctl``
-     - 17,188
-     - +44.9 (WC)
-     - +31.5 (BC)
+     - 26,163
+     - 24
+     - +83.7
+     - +18.9
+     - 0
+     - 0
      - 0
      - pass (exit 0)
-     - ``make pnr PNR_UNIT=mbp_ctl PNR_CORES=3``, ``make lec PNR_UNIT=mbp_ctl``
-   * - ``mbp_xbar``
-     - 25,357
-     - +14.6 (WC)
-     - +0.9 (BC)
+   * - ``mbp_alu_cluster``
+     - 76,942
+     - 0
+     - +281.1
+     - +14.7
+     - 0
+     - 0
      - 0
      - pass (exit 0)
-     - ``make pnr PNR_UNIT=mbp_xbar PNR_CORES=3``, ``make lec PNR_UNIT=mbp_xbar``
-   * - ``mbp_evt``
-     - 17,951
-     - +61.9 (WC)
-     - +17.8 (BC)
+   * - ``mbp_mac_cluster``
+     - 39,959
+     - 0
+     - +291.9
+     - +16.9
+     - 0
+     - 0
      - 0
      - pass (exit 0)
-     - ``make pnr PNR_UNIT=mbp_evt PNR_CORES=3``, ``make lec PNR_UNIT=mbp_evt``
-   * - ``mbp_dma``
-     - 21,411
-     - +7.5 (WC)
-     - +15.4 (BC)
-     - 0
-     - pass (exit 0)
-     - ``make pnr PNR_UNIT=mbp_dma PNR_CORES=3``, ``make lec PNR_UNIT=mbp_dma``
-   * - ``mbp_cmac``
-     - 27,089
-     - +57.2 (WC)
-     - +20.5 (BC)
-     - 0
-     - pass (exit 0)
-     - ``make pnr PNR_UNIT=mbp_cmac PNR_CORES=3``, ``make lec PNR_UNIT=mbp_cmac``
    * - ``mbp_mem``
-     - 19,576
-     - +158.1 (WC)
-     - +22.1 (BC)
+     - 44,985
+     - 128
+     - +106.1
+     - +20.9
+     - 0
+     - 0
      - 0
      - pass (exit 0)
-     - ``make pnr PNR_UNIT=mbp_mem PNR_CORES=3``, ``make lec PNR_UNIT=mbp_mem``
-   * - ``mbp_vseq``
-     - 6,495
-     - +107.5 (WC)
-     - +14.1 (BC)
-     - 0
-     - pass (exit 0)
-     - ``make pnr PNR_UNIT=mbp_vseq PNR_CORES=3``, ``make lec PNR_UNIT=mbp_vseq``
-   * - ``mbp_vlsu``
-     - 8,871
-     - +305.5 (WC)
-     - +2.4 (WC)
-     - 0
-     - pass (exit 0)
-     - ``make pnr PNR_UNIT=mbp_vlsu PNR_CORES=3``, ``make lec PNR_UNIT=mbp_vlsu``
-
-In every unit of the table, each net of two or more pins was routed, and
-no antenna, slew, capacitance or fan-out violation remained. The check of
-``make pnr`` reads the routed nets from ``6_final.def``. The equivalence
-check of every routed netlist ended with exit status 0. It proves that
-every power-up state of the netlist acts as some power-up state of the RTL,
-with registers free to be merged or moved, and it compares the SRAM macros
-of ``mbp_ctl`` and ``mbp_mem`` at their pins. A cell changed by hand in an
-earlier routed netlist of the controller (one AND2 made an OR2) was
-reported as a difference, with exit status 1, after 11 minutes.
-
-The worst paths of each unit are given in the table below. Many of the
-worst setup paths start or end at a port. The port budget leaves 543 ps to
-a path from port to port, and the port clock adds the spread between the
-fast and the slow tree, so the worst path between registers is given as
-well.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 12 30 30 28
-
-   * - Unit
-     - Worst setup path
-     - Worst setup path between registers (WC)
-     - Worst hold path
-   * - ``mbp_ctl``
-     - ``alu_vq.faulted`` to ``mac_vq.push``, +44.9 ps (WC)
-     - a DTCM macro to ``mem_result_q[31]``, +396.4 ps
-     - ``job.irq_allow`` to ``alu_vq.push``, +31.5 ps (BC)
    * - ``mbp_xbar``
-     - ``regbus.wdata[4]`` to ``regbus.err``, +14.6 ps (WC)
-     - ``winner_q[27]`` to ``u_regs.wr_count_q[127]``, +1205.3 ps
-     - ``in_wdata_q[445]`` to ``banks[1].wdata[61]``, +0.9 ps (BC)
-   * - ``mbp_evt``
-     - ``regbus.addr[11]`` to ``regbus.err``, +61.9 ps (WC)
-     - ``trig_channel_q[7]`` to ``u_trig.ahead_far_q[7]``, +333.8 ps
-     - ``rdata_q[3]`` to ``regbus.rdata[3]``, +17.8 ps (BC)
+     - 39,818
+     - 0
+     - +71.2
+     - +8.0
+     - 0
+     - 0
+     - 0
+     - pass (exit 0)
    * - ``mbp_dma``
-     - ``own.owner[19]`` to ``irq_done_o``, +7.5 ps (WC)
-     - ``u_plan.rows_left_q[8]`` to ``u_plan.next_addr_q[31]``, +719.5 ps
-     - ``u_rd.ar_len_q[0]`` to ``m_axi_arlen_o[0]``, +15.4 ps (BC)
-   * - ``mbp_cmac``
-     - ``fifo_offset_i[11]`` to ``irq_fifo_o``, +57.2 ps (WC)
-     - ``g_lane[0].u_lane.acc_im_q[1]`` to ``u_dump.sum_im_q[41]``, +315.4 ps
-     - ``g_lane[0].u_lane.out_im_q[18]`` to ``store_o[2]``, +20.5 ps (BC)
-   * - ``mbp_mem``
-     - ``g_bank[0].u_bank.rcount_q[2]`` to ``banks[0].rdata[45]``, +158.1 ps (WC)
-     - not taken from this run's reports
-     - ``g_bank[7].u_bank.rvalid_q`` to ``banks[7].rvalid``, +22.1 ps (BC)
-   * - ``mbp_vseq``
-     - ``refused_i`` to ``step_o[246]``, +107.5 ps (WC)
-     - ``popped_q`` to ``bank_count_q[2][3]``, +824.5 ps
-     - ``op_q[126]`` to ``step_o[126]``, +14.1 ps (BC)
-   * - ``mbp_vlsu``
-     - ``code.present`` to ``code.advance``, +305.5 ps (WC)
-     - ``step_p_q[269]`` to ``codes_1_q[40]``, +1581.2 ps
-     - ``store_i[73]`` to ``port_s.wdata[73]``, +2.4 ps (WC)
+     - 26,800
+     - 0
+     - +25.3
+     - +11.4
+     - 0
+     - 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_dma_host``
+     - 1,029
+     - 0
+     - +449.2
+     - +2.0
+     - 0
+     - 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_dma_mbx``
+     - 1,323
+     - 0
+     - +278.7
+     - +4.7
+     - 0
+     - 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_dfe``
+     - 76,993
+     - 0
+     - +181.9
+     - +17.5
+     - 0
+     - 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_evt``
+     - 20,710
+     - 0
+     - +194.5
+     - +12.9
+     - 0
+     - 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_cgen``
+     - 58,915
+     - 0
+     - +207.4
+     - +26.9
+     - 0
+     - 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_regdec``
+     - 855
+     - 0
+     - +86.5
+     - +69.6
+     - 0
+     - 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_glb``
+     - 141
+     - 0
+     - +212.5
+     - +26.2
+     - 0
+     - 0
+     - 0
+     - pass (exit 0)
+
+Every unit layout has each net of two or more pins routed, no router DRC
+or antenna violation, no slew, capacitance or fan-out violation, and
+positive setup and hold slack at both corners. The check of ``make pnr``
+reads the routed nets from ``6_final.def``. The equivalence check of each
+unit ended with exit status 0. It proves that every power-up state of the
+netlist acts as some power-up state of the RTL, with registers free to be
+merged or moved, and it compares the SRAM macros at their pins.
+
+The whole block meets setup and hold at both corners and is routed with no
+DRC violation, but 136 pins remain over the slew or capacitance limit after
+detailed route, all of them slew, the worst at 449 ps against a limit of
+320 ps. Its routed netlist was given to the equivalence check, which had not
+decided when this chapter was written. Section Misses gives both.
+
+The whole block was laid out twice. The first run, with the port clock on
+every port path, failed hold by 34.7 ps on ``rst_ni`` to the antenna
+``tready`` outputs and left 203 pins over the slew limit. The constraint
+change of section Constraints removed the hold miss, and slew and
+capacitance are now repaired with a margin of 30% and 20%
+(``SLEW_MARGIN`` and ``CAP_MARGIN`` in ``syn/config.mk``), which brought the
+violations down to 136. The units were laid out again with the same
+settings, and the table gives those runs.
 
 Hold repair is the last buffering step of global route, and in one earlier
 controller run its buffers on the ITCM address nets, which reach every ITCM
@@ -829,34 +878,29 @@ were the same in an earlier run.
      - 109 s
 
 All nine tests were run again by ``make gls GLS_TESTS=`` on the synthesis
-netlist of commit ``a57205b`` (328,559 cells, 47,588 registers, 152 macros,
-1,068 register bits turned into constants), after the timing changes of
-section Worst Paths. Each passed with no unknown output, from 2,510 cycles
-out of reset checked in ``top_core_reset`` to 35,636 in ``top_mac_fft``, and
-the nine runs took 9.4 minutes together on a shared machine.
+netlist of commit ``e33cf69``, whose RTL is that of release 1.0 (328,579
+cells, 47,591 registers, 152 macros, 1,067 register bits turned into
+constants). Each passed with no unknown output, from 2,510 cycles out of
+reset checked in ``top_core_reset`` to 35,636 in ``top_mac_fft``.
 
 Misses
 ======
 
 The following items are not met or were not run.
 
-- ``mbp_cgen`` has 53,734 cells in its own synthesis, over 40,000, and no
-  parameter reduces it. ``mbp_calu`` and ``mbp_dfe`` are over 40,000 cells
-  in the same way (63,347 and 67,147 cells in the full design). None of
-  them was laid out.
-- The MAC cluster's versions of ``mbp_vseq`` and ``mbp_vlsu`` were not laid
-  out, because ``make pnr`` builds a unit with its default parameters.
-  ``mbp_dma_host``, ``mbp_dma_mbx``, ``mbp_regdec``, ``mbp_glb``,
-  ``mbp_mac_cluster`` and the glue of ``mbp_top`` were not laid out either.
-- The layout figures of ``mbp_xbar``, ``mbp_vseq`` and ``mbp_vlsu`` hold for
-  the RTL of commit ``2b37e6c``. The crossbar and the sequencer have changed
-  since (the registered grants and the split of the sequencer into modules)
-  and were not laid out again.
-- The hold margins of ``mbp_xbar`` (+0.9 ps) and ``mbp_vlsu`` (+2.4 ps) are
-  thin. An earlier run of the controller at commit ``2b37e6c`` failed hold
-  by 50.2 ps on port-to-port paths, which the spread of the port clock
-  between the corners narrows by some 190 ps. The run at ``a57205b`` met
-  with +31.5 ps.
+- The whole-block layout (``make pnr PNR_UNIT=mbp_top``) leaves 136 pins
+  over the slew limit after detailed route, the worst at 449 ps against
+  320 ps, so its ``make pnr`` check fails. It was run twice (section Layout
+  Results) and the second run is the best figure. Setup, hold, routing and
+  DRC are met. Release 1.0 is signed off on the unit layouts, which the
+  requirements allow past 40,000 cells, and ``mbp_top`` itself, 110 cells
+  of glue, lies in no layout that passes every check.
+- The equivalence check of the whole-block layout (``make lec
+  PNR_UNIT=mbp_top``, some 389,000 instances) had not decided when this
+  chapter was written, and an earlier run on the first layout was stopped
+  undecided after 24 minutes. Neither counts as a pass.
+- Hold margins below 5 ps remain in ``mbp_dma_host`` (+2.0 ps) and
+  ``mbp_dma_mbx`` (+4.7 ps). They are positive on the release RTL.
 - The synthesized netlist runs nine top-level tests at most (section
   Gate-Level Simulation), without timing and without the checks that bind
   into the units. The job tests, in which the trigger unit starts

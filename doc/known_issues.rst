@@ -19,11 +19,11 @@ found by a test, a probe or by reading the design, each with its reason.
    * - Item
      - Reason
    * - Synthesis margins move from run to run
-     - ``make synth`` and ``make synth SYNTH_BUILD=min`` meet 2.713 ns in every unit at commit ``a57205b`` (worst slack +189.3 ps and +48.7 ps). Synthesis trades spare slack for area, so a unit's netlist timing moves when other units change. The same sequencer RTL gave +48.7 ps to +254.3 ps in the runs of this landing, and before their changes in this landing the code generator missed by 22.8 ps and the controller by 49.0 ps on paths that had met in other runs
-   * - Layout covers eight units
-     - ``make pnr`` and ``make lec`` pass for ``mbp_ctl``, ``mbp_mem``, ``mbp_xbar``, ``mbp_evt``, ``mbp_dma``, ``mbp_cmac`` and the ALU versions of ``mbp_vseq`` and ``mbp_vlsu``. ``mbp_cgen``, ``mbp_calu`` and ``mbp_dfe`` are over 40,000 cells with no parameter that reduces them, and the MAC versions of the sequencer and load and store unit, the DMA host and mailbox, the register decoder, the global page and the top glue were not laid out. ``mbp_xbar``, ``mbp_vseq`` and ``mbp_vlsu`` were laid out before their latest changes. Hold margins are thin in ``mbp_xbar`` (+0.9 ps) and ``mbp_vlsu`` (+2.4 ps), and an earlier controller run failed hold by 50.2 ps on port-to-port paths, because the port clock spans both corners' tree latencies
+     - ``make synth`` and ``make synth SYNTH_BUILD=min`` meet 2.713 ns in every unit at commit ``e33cf69`` (worst slack +60.0 ps and +129.6 ps). Synthesis trades spare slack for area, so a unit's netlist timing moves when other units change. Runs of unchanged RTL moved by up to 200 ps in earlier landings, and one run of an unchanged sequencer missed by 25.4 ps. The layouts are the figures that count for the release
+   * - The whole-block layout misses the slew check and is not proved equal
+     - ``make pnr PNR_UNIT=mbp_top`` routes the whole default build with no DRC violation and positive setup and hold slack at both corners, but leaves 136 pins over the slew limit (worst 449 ps against 320 ps) after two runs, and the equivalence check of its routed netlist had not decided. The release is signed off on the 13 unit layouts, which pass every check and are proved equal to their RTL. ``mbp_top`` itself, 110 cells of glue, lies only in the whole-block layout. Hold margins of ``mbp_dma_host`` (+2.0 ps) and ``mbp_dma_mbx`` (+4.7 ps) are thin
    * - Gate-level run without delays or bound checks
-     - ``make gls`` runs the synthesized netlist with zero delay and no timing checks. The commit and retire comparisons and the assertions bound into the units need RTL names, so on the netlist the tests rely on the programs' own checks, the memory comparison with the model, the port checkers and the known-output check. The job tests and ``top_hard_reset`` have not been run on the netlist. Synthesis turns register bits that never change into constants (1,068 in the run of the implementation chapter), so the start from unknown values cannot expose a missing reset on those
+     - ``make gls`` runs the synthesized netlist with zero delay and no timing checks. The commit and retire comparisons and the assertions bound into the units need RTL names, so on the netlist the tests rely on the programs' own checks, the memory comparison with the model, the port checkers and the known-output check. The job tests and ``top_hard_reset`` have not been run on the netlist. Synthesis turns register bits that never change into constants (1,067 in the run of the implementation chapter), so the start from unknown values cannot expose a missing reset on those
    * - ISA reference skips programs that read platform state
      - Spike runs a second link of each program with the code moved to 0x8000_0000. It checks ``ctl_smoke``, ``ctl_alu``, ``ctl_priv``, ``ctl_random1`` to ``ctl_random3``, ``ctlt_branch`` and ``ctlt_muldiv``. The other 18 controller programs read counters, ``marchid``, the register region, the testbench page or the hardware loop CSRs, issue vector instructions or wait for interrupts and jobs that the testbench times. Spike models none of these as the block does, so those programs are checked against the reference model only (the list is in Tools of the Marbach-BBP flow, section 7). A Spike value larger by the link offset is accepted as a moved code address on a jump's link, on a CSR read and on any result, store or load whose operand or memory holds such an address, so a fault there that sets only bit 31 of a small result is caught by the model comparison alone
    * - Random start state checks only the named modules
@@ -52,3 +52,5 @@ found by a test, a probe or by reading the design, each with its reason.
      - ``cover_circ_wrap`` counts a wrap between two elements of one step. A wrap that falls exactly between two steps of one operation is not counted, because the address generator cannot tell it from a stream continued by the next operation
    * - The ownership collision test checks the in-flight rule on half its commands
      - In ``top_own_collide`` the host's commands that meet the controller's RELEASE also find the bank free, so their SLVERR has a second cause. Only those that meet the controller's CLAIM are refused by the in-flight rule alone
+   * - Retires can overtake an operation that stores
+     - An operation without stores (SEARCH, or CMAC and MAG2 without dumps) can retire before an earlier operation that stores, because it retires at its last accumulator update. A MAG2 of one step right behind a CMUL of one step retires one cycle before it, and one right behind a CMAC or MAG2 whose last step completes a dump period up to three cycles before it, so ``VSEQ_RETIRED`` can count the younger operation first. The retire log of ``top_mac_random_2`` holds two such pairs, and the model predicts both. A poll of ``VSEQ_RETIRED`` sees the count one cycle after it moves, and by the controller timing the ownership command that such a poll releases takes effect several cycles later, after the overtaken results have landed. This was worked out from the timing tables and no test hands over a bank in that window

@@ -39,17 +39,24 @@ one clock.
                                 stored samples
 ```
 
-## Status
+## Release
 
-Every unit in the diagram is built and runs in `mbp_top`: the controller,
-both clusters, the sample memory and crossbar, the DMA with the host slave
-and mailbox, the front end, the code generator and the trigger unit. The
-front end, the code generator and the butterfly mode of the MAC cluster can
-each be left out with a parameter (`HAS_DFE`, `HAS_CGEN`, `HAS_BUTTERFLY`).
-What is missing, limited or missed is listed in
-[doc/known_issues.rst](doc/known_issues.rst). The controller and the
-sample memory miss the clock by up to 108 ps in the netlist timing of some
-full-design synthesis runs, as listed there.
+This is release 1.0 of the block. `GLB_VERSION` reads 0x0000_0100 (major
+1, minor 0). Every unit in the diagram is built and runs in `mbp_top`: the
+controller, both clusters, the sample memory and crossbar, the DMA with the
+host slave and mailbox, the front end, the code generator and the trigger
+unit. The front end, the code generator and the butterfly mode of the MAC
+cluster can each be left out with a parameter (`HAS_DFE`, `HAS_CGEN`,
+`HAS_BUTTERFLY`).
+
+The release is signed off on its own RTL. Synthesis meets 2.713 ns in both
+builds. The whole default build is laid out as one block, and each of the
+13 units that `mbp_top` instantiates is laid out alone from the same layout
+settings and constraints, at full size. Each routed unit is proved equal to
+its RTL. The synthesized netlist runs nine top-level tests from unknown
+state. What is limited, and the weaknesses that the tests and reviews
+found, are listed in [doc/known_issues.rst](doc/known_issues.rst). The
+list holds no known data corruption or hang.
 
 ## Features
 
@@ -110,18 +117,19 @@ make test
 ```
 
 which runs every test of `dv/tests/list.txt` on fixed seeds in the
-simulator, with assertions on. Every unit and top-level test starts the
-design's registers random on one of its seeds. `make lint` and `make elab`
-check both shipped builds, `make mutants` runs the mutant table, `make
-formal` runs the proofs, `make coverage` measures line, branch and cover
-point coverage, `make model` runs the ownership models, `make synth`
-and `make pnr` run synthesis and the layout flow, `make lec` checks a
-routed unit against its RTL by equivalence, and `make gls` runs top-level
-tests on the synthesized netlist from unknown state. `.ci/run` installs what
-the flow needs, starts `make coverage` with the coverage gate on and runs
-`make lint test elab mutants formal` in turn beside it, and prints the time
-of each stage. The tools that run each step, and their versions, are listed
-in [tools/README.rst](tools/README.rst).
+simulator, with assertions on, and the self-tests of the reference model.
+Every unit and top-level test starts the design's registers random on one
+of its seeds. `make lint` and `make elab` check both shipped builds, `make
+mutants` runs the mutant table, `make formal` runs the proofs, `make
+coverage` measures line, branch and cover point coverage, `make model` runs
+the ownership models, `make synth` and `make pnr` run synthesis and the
+layout flow, `make lec` checks a routed unit against its RTL by
+equivalence, and `make gls` runs top-level tests on the synthesized netlist
+from unknown state. `.ci/run` installs what the flow needs, starts `make
+coverage` with the coverage gate on and runs `make lint test elab mutants
+formal` in turn beside it, and prints the time of each stage. The tools
+that run each step, and their versions, are listed in
+[tools/README.rst](tools/README.rst).
 
 The test runner builds each testbench once for every top, file list,
 parameter set and define set, and runs builds, programs and seeds as
@@ -138,27 +146,31 @@ for the reasons given in tools/README.rst.
 
 ## Measured results
 
-The table below gives the figures measured in this landing (tests, synthesis, gate-level runs and coverage on commit a57205b), each with
-the target that measured it.
+The table below gives the figures of release 1.0, each with the target
+that measured it. The tests, mutants, proofs, coverage and CI time come
+from one run of `.ci/run` on a clean clone of commit 19d053d, synthesis
+and the gate-level runs from commit e33cf69, and the layouts from commit
+5ea2c08. The RTL of all three is that of the release, and commit 5ea2c08
+also holds its constraints and layout settings.
 
 | Figure | Result | Measured by |
 |---|---|---|
-| Tests | 232 runs pass (122 of them from random registers), none fail | `make test` |
+| Tests | 236 runs pass (124 of them from random registers), none fail, and the model's 100 self-tests pass | `make test` |
 | Retire-cycle and commit-cycle mismatches in the top-level tests | 0 | `make test` |
 | Jobs started on time (use case 1) | 1,100 of 1,100 due on time start exactly 9 cycles after their sample (jitter 0), beside a DMA under AXI backpressure. 0 mismatches in 120,634 commits, 2,200 vector retires and 88,745 buffer writes | `make test` (`top_job_chain`) |
-| Despread and combining (use case 2) | bit-exact, ALU cluster busy in 99.3% of the despreading phase (target 90%), worst combined-symbol error 6.37 LSB against the stated bound of 36.9 to 53.0 LSB | `make test` (`top_uc2_rake`, `top_uc2_rake_2`) |
+| Despread and combining (use case 2) | bit-exact, ALU cluster busy in 99.3% of the despreading phase (target 90%), worst combined-symbol error 6.37 LSB against the stated bound of 40.7 to 52.3 LSB | `make test` (`top_uc2_rake`, `top_uc2_rake_2`) |
 | Multipath search (use case 3) | 4.98 bank reads per output in broadcast mode against 256 for a bank-parallel correlation over each lag's window (ratio 0.0195, target at most 0.125), 32.9 with 8 staggered contexts (ratio 0.152). Every peak equals numpy's argmax | `make test` (`top_uc3_search`) |
 | 1024-point transform (use case 4) | minimum SQNR 58.5 dB over 16 transforms at -6 dBFS (target 55 dB), 3,669 cycles per transform against 3,584 cycles of stage and reorder work | `make test` (`top_mac_fft`) |
 | Front end (use case 5) | bit-exact, at most 0.5 LSB from scipy.signal.lfilter for unsaturated outputs at decimation 1, 2, 4 and 8, every sample stored once at its index | `make test` (`top_dfe_fir`) |
 | Mutants | 30 rows: 25 killed, 5 proved equivalent, none waived | `make mutants` |
 | Formal proofs (crossbar ownership and commands, queue order, job starts, front-end store path) | all proved unbounded | `make formal` |
 | Ownership models | no error, 551,808 and 12,808 states (models unchanged since their run) | `make model` |
-| Line and branch coverage of the RTL, test plan cover points | 99.8% of lines, 99.5% of branches (target 90%), 28 of 28 cover points hit | `make coverage` |
-| Full CI run | 29 minutes on the 8-core machine with six test jobs (commit b8ee1cd, every stage passed, coverage 28 minutes beside the other stages), while other simulations, synthesis and layout ran beside it | `.ci/run` |
-| Worst slack at 2.713 ns, netlist timing | default build +189.3 ps (`mbp_ctl`), minimal build +48.7 ps (`mbp_vseq` of the ALU cluster), every unit met | `make synth` |
-| Layout at the slow and fast corners, eight units | all routed with no router violation, equivalent to their RTL. Controller setup +44.9 ps, hold +31.5 ps. Figures of each unit in doc/implementation.rst | `make pnr`, `make lec` |
+| Line and branch coverage of the RTL, test plan cover points | 99.8% of lines, 99.5% of branches (target 90%), 30 of 30 cover points hit | `make coverage` |
+| Full CI run | 26.9 minutes with every stage passed, on the 8-core machine while layout runs and other simulations ran beside it | `.ci/run` |
+| Worst slack at 2.713 ns, netlist timing | default build +60.0 ps (`mbp_ctl`), minimal build +129.6 ps (`mbp_cmac`), every unit met | `make synth` |
+| Layout at the slow and fast corners, 13 units at full size | all routed with no router or slew violation and positive setup and hold slack, each proved equal to its RTL. Worst setup +25.3 ps (`mbp_dma`), worst hold +2.0 ps (`mbp_dma_host`). Figures of each unit in doc/implementation.rst | `make pnr`, `make lec` |
+| Layout of the whole block | routed, no DRC violation, setup +31.8 ps, hold +23.3 ps, but 136 pins over the slew limit and no equivalence answer (listed in the known issues) | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` |
 | Synthesized netlist from unknown state | nine top-level tests pass, every output known after reset | `make gls` |
 | DMA throughput without backpressure | 1 row per cycle (1,024 rows in 1,038 cycles) | `make test` (`dma_throughput`) |
 
-Synthesis timing moves from run to run, and some units have not been laid
-out, as listed in the known issues.
+Synthesis timing moves from run to run, as listed in the known issues.
