@@ -58,3 +58,5 @@ found by a test, a probe or by reading the design, each with its reason.
      - ``mac_datapath`` runs without faults, so the radix-4 butterflies that a fault leaves in the load path and the datapath are checked only by the top-level fault tests
    * - The BFLY4 lines have no rows in the mutant table
      - The table holds its limit of 30 rows, so ``make mutants-draw`` refuses further rows, and the draw takes any line of a unit rather than the new ones. Twelve faults on the new lines of the sequencer, the address generator, the crossbar and the controller were written by hand and run outside the table with the runner of ``make mutants``, and every one is killed. The one that shortens the MAC store-path hold after a fault from ten cycles to six is killed only by ``top_mac_bfly4_clear``, which clears a fault while a cut BFLY4 is still in the pipeline
+   * - The ALU sequencer is not proved unchanged by the radix-4 work
+     - The sequencer module serves both clusters, and the radix-4 work changed it. A bounded equivalence check of the ALU instance before and after the change found one difference (the rate of a descriptor in the new paired mode reached a field of the ALU step record), which was fixed. The check run again to 12 and 14 cycles did not finish, so it is undecided. Every test of the ALU cluster passes on the changed RTL

@@ -58,6 +58,17 @@ state. What is limited, and the weaknesses that the tests and reviews
 found, are listed in [doc/known_issues.rst](doc/known_issues.rst). The
 list holds no known data corruption or hang.
 
+## Later work since release 1.0
+
+The first item of later work, radix-4 and mixed-radix transforms on the MAC
+cluster, has been added after the release. It adds the BFLY4 operation and
+the paired stream mode, and it is built to change no behaviour of release
+1.0. Every test of the release passes on it. Its figures are given at the
+end of the results table. The other items of
+later work (a four-antenna front end with a fractional resampler, a
+soft-bit demapper, SECDED on the banks and a third cluster for Doppler
+search) are not built.
+
 ## Features
 
 - RV32IM with Zicsr in machine mode, five stages with forwarding, fixed
@@ -74,6 +85,9 @@ list holds no known data corruption or hang.
   saturating accumulators and a product shift of 0 to 4, CMAC, CMUL, MAG2,
   SEARCH with an 8-entry result FIFO, COPY, and radix-2 butterflies with a
   twiddle ROM for constant-geometry transforms of up to 1,024 points.
+- Radix-4 butterflies (BFLY4), one per cycle with three twiddle reads a
+  cycle, fed by paired streams from the address generators, for radix-4
+  and mixed-radix transforms of 16 to 1,024 points, forward and inverse.
 - Code generator: 8 contexts of two 25-bit LFSRs in Galois or Fibonacci
   form combined as Gold codes with I and Q masks, OVSF codes for SF 4 to
   512, phase loads and phase jumps that land on a known element, 4 chips
