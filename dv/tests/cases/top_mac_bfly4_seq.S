@@ -127,6 +127,18 @@ main:
         VMACR   MOP_BFLY, 0
         SETTLE  2
         .set    out, out + 4 * length
+
+# CMUL of banks 3 and 5 into bank 6
+        li      s7, DESC0(8 * length + 20, 6, LINEAR, 1)
+        li      a3, 0
+        BFLY4_AHEAD \log2_length, in, out
+        VMAC    MOP_BFLY4, 0
+        VMCFGR  CFG_A0, s5
+        VMCFGR  CFG_B0, s6
+        VMCFGR  CFG_S0, s7
+        VMACR   MOP_CMUL, 0
+        SETTLE  2
+        .set    out, out + 4 * length
         .endr
 
 # Bank 7 handed to the DMA as soon as the retire counter shows the BFLY4
