@@ -59,7 +59,7 @@ main:
 
 # BFLY4 errors one at a time from a correct setup: J of 4 against 8, log2 J
 # of 1 and 12, an odd length, stage 9, an S stream of stride 2, a paired S
-# stream, a linear A stream and S on the A bank
+# stream, a linear A stream, a linear B stream and S on the A bank
         VMCFG   CFG_B1, DESC1_PAIRED(3)
         li      a0, 4
         li      a1, BFLY_OPERAND(8, 0)
@@ -87,6 +87,9 @@ main:
         VMCFG   CFG_A0, DESC0(0, 0, LINEAR, 1)
         CONFIG_FAULT 43, MOP_BFLY4
         VMCFG   CFG_A0, DESC0_PAIRED(0, 0)
+        VMCFG   CFG_B0, DESC0(0, 1, LINEAR, 1)
+        CONFIG_FAULT 66, MOP_BFLY4
+        VMCFG   CFG_B0, DESC0_PAIRED(0, 1)
         VMCFG   CFG_S0, DESC0(64, 0, LINEAR, 1)
         CONFIG_FAULT 46, MOP_BFLY4
 
