@@ -158,6 +158,12 @@ again, and its lists of tests were not copied into the table.
    * - ``cover_cfg_write_running``
      - A configuration write enters a cluster's queue or is applied at its head while an operation of that cluster presents its steps
      - ``top_alu_ops``, ``top_cgen_jump``
+   * - ``cover_cmul_at_bfly4_end``
+     - A CMUL starts in the first cycle that the last element group of a BFLY4 allows
+     - ``top_mac_bfly4_seq``
+   * - ``cover_bfly4_err_b_unpaired``
+     - A BFLY4 with a PAIRED A stream and a B stream that is not PAIRED faults at its start
+     - ``top_mac_bfly4_fault``
    * - ``cover_ctx_write_running``
      - A context register write is applied to a context in a cycle in which a step of the running operation advances it
      - ``top_cgen_jump``, ``cgen_jump``
@@ -174,14 +180,16 @@ The two job points are bound to the top level, because they need the
 controller's execute and retire signals beside the trigger unit's fire.
 They are therefore not hit in the trigger unit's own testbench.
 
-The table holds 30 points. The rows of the eleven points added or changed
+The table holds 32 points. The rows of the eleven points added or changed
 after the run under Results (``cover_circ_wrap``,
 ``cover_trig_at_job_end``, ``cover_jump_mid_vector``, the four
 ``cover_fir_store`` points, ``cover_own_ctl_host``, ``cover_fire_at_wfi``,
 ``cover_cfg_write_running`` and ``cover_ctx_write_running``) name the tests
 that hit them in one ``make coverage`` run of only the ten tests named in
 those rows. All eleven were hit and every seed passed. Other tests of the
-list may hit them as well.
+list may hit them as well. The rows of ``cover_cmul_at_bfly4_end`` and
+``cover_bfly4_err_b_unpaired`` were filled in the same way from a run of
+the two tests named in them.
 
 Results
 =======
