@@ -158,12 +158,90 @@ again, and its lists of tests were not copied into the table.
    * - ``cover_cfg_write_running``
      - A configuration write enters a cluster's queue or is applied at its head while an operation of that cluster presents its steps
      - ``top_alu_ops``, ``top_cgen_jump``
+   * - ``cover_bfly4_after_cmac``
+     - A BFLY4 starts behind a CMAC, both without a configuration error
+     - ``top_mac_bfly4_hold``, ``top_mac_bfly4_seq``, ``top_mac_bfly4_random_1`` and 1 more
+   * - ``cover_bfly4_after_cmul``
+     - The same behind a CMUL
+     - ``top_mac_bfly4_seq``, ``top_mac_bfly4_random_1``, ``top_mac_bfly4_random_2``
+   * - ``cover_bfly4_after_mag2``
+     - The same behind a MAG2
+     - ``top_mac_bfly4_seq``, ``top_mac_bfly4_random_1``
+   * - ``cover_bfly4_after_search``
+     - The same behind a SEARCH
+     - ``top_mac_bfly4_seq``, ``top_mac_bfly4_random_1``, ``top_mac_bfly4_random_2``
+   * - ``cover_bfly4_after_bfly``
+     - The same behind a BFLY
+     - ``top_mac_bfly4_seq``, ``top_mac_fft4_sizes``, ``top_mac_bfly4_random_1`` and 1 more
+   * - ``cover_bfly4_after_copy``
+     - The same behind a COPY
+     - ``top_mac_fft4``, ``top_mac_fft4_sizes``, ``top_mac_bfly4_seq`` and 3 more
+   * - ``cover_bfly4_after_bfly4``
+     - The same behind a BFLY4
+     - ``top_mac_fft4``, ``top_mac_fft4_sizes``, ``top_mac_bfly4_edge`` and 4 more
+   * - ``cover_cmac_at_bfly4_end``
+     - A CMAC starts in the first cycle that the last element group of a BFLY4 allows
+     - ``top_mac_bfly4_seq``
    * - ``cover_cmul_at_bfly4_end``
      - A CMUL starts in the first cycle that the last element group of a BFLY4 allows
      - ``top_mac_bfly4_seq``
+   * - ``cover_mag2_at_bfly4_end``
+     - The same for a MAG2
+     - ``top_mac_bfly4_seq``, ``top_mac_bfly4_random_1``
+   * - ``cover_search_at_bfly4_end``
+     - The same for a SEARCH
+     - ``top_mac_bfly4_seq``, ``top_mac_bfly4_random_1``
+   * - ``cover_bfly_at_bfly4_end``
+     - The same for a BFLY
+     - ``top_mac_bfly4_seq``, ``top_mac_bfly4_random_1``, ``top_mac_bfly4_random_2``
+   * - ``cover_copy_at_bfly4_end``
+     - The same for a COPY
+     - ``top_mac_bfly4_seq``, ``top_mac_fft4``, ``top_mac_fft4_sizes`` and 1 more
+   * - ``cover_bfly4_at_bfly4_end``
+     - A BFLY4 starts in the first cycle after the last read step of a BFLY4, with no gap
+     - ``top_mac_fft4``, ``top_mac_fft4_sizes``, ``top_mac_bfly4_edge`` and 2 more
+   * - ``cover_bfly4_err_a_unpaired``
+     - A BFLY4 with a PAIRED B stream and an A stream that is not PAIRED faults at its start
+     - ``top_mac_bfly4_fault``
    * - ``cover_bfly4_err_b_unpaired``
      - A BFLY4 with a PAIRED A stream and a B stream that is not PAIRED faults at its start
      - ``top_mac_bfly4_fault``
+   * - ``cover_bfly4_err_jump_differs``
+     - A BFLY4 with PAIRED A and B streams of different J faults at its start
+     - ``top_mac_bfly4_fault``
+   * - ``cover_bfly4_err_jump_range``
+     - A BFLY4 with PAIRED A and B streams of one J whose log2 lies outside 2 to 11 faults at its start
+     - ``top_mac_bfly4_fault``
+   * - ``cover_bfly4_err_s_rate``
+     - A BFLY4 whose S stream is not PAIRED and does not allow 4 elements per cycle faults at its start
+     - ``top_mac_bfly4_fault``
+   * - ``cover_bfly4_err_s_paired``
+     - A BFLY4 with a PAIRED S stream faults at its start
+     - ``top_mac_bfly4_fault``
+   * - ``cover_bfly4_err_odd_len``
+     - A BFLY4 of odd length faults at its start
+     - ``top_mac_bfly4_fault``
+   * - ``cover_bfly4_err_stage``
+     - A BFLY4 with a stage above 8 faults at its start
+     - ``top_mac_bfly4_fault``
+   * - ``cover_paired_other_op``
+     - An operation other than BFLY4 with a PAIRED A stream faults at its start
+     - ``top_mac_bfly4_fault``
+   * - ``cover_bfly4_store``
+     - The MAC datapath presents the four results of a BFLY4 butterfly at the S port
+     - ``top_mac_fft4``, ``top_mac_fft4_sizes``, ``top_mac_bfly4_seq`` and 7 more
+   * - ``cover_bfly4_conj``
+     - A butterfly of a BFLY4 with CONJ set reaches the second additions of the 4-point DFT, where CONJ swaps X1 and X3
+     - ``top_mac_fft4_sizes``, ``top_mac_bfly4_clear``, ``top_mac_bfly4_edge`` and 4 more
+   * - ``cover_bfly4_pairs_back_to_back``
+     - BFLY4 butterflies enter the MAC lanes in three cycles in a row, which span two pairs
+     - ``top_mac_fft4``, ``top_mac_fft4_sizes``, ``top_mac_bfly4_seq`` and 6 more
+   * - ``cover_paired_j4`` to ``cover_paired_j2048``
+     - A PAIRED stream opens with its first step, one point for each J from 4 to 2,048
+     - ``top_mac_bfly4_random_1`` and ``xbar`` for every J, and 1 to 5 more for each
+   * - ``cover_paired_bank_end``
+     - A step of two elements of a PAIRED stream reads offset 4,095 and then offset 0
+     - ``top_mac_bfly4_edge``, ``xbar``, ``top_mac_bfly4_random_2``
    * - ``cover_ctx_write_running``
      - A context register write is applied to a context in a cycle in which a step of the running operation advances it
      - ``top_cgen_jump``, ``cgen_jump``
@@ -180,7 +258,7 @@ The two job points are bound to the top level, because they need the
 controller's execute and retire signals beside the trigger unit's fire.
 They are therefore not hit in the trigger unit's own testbench.
 
-The table holds 32 points. The rows of the eleven points added or changed
+The table holds 67 points. The rows of the eleven points added or changed
 after the run under Results (``cover_circ_wrap``,
 ``cover_trig_at_job_end``, ``cover_jump_mid_vector``, the four
 ``cover_fir_store`` points, ``cover_own_ctl_host``, ``cover_fire_at_wfi``,
@@ -190,6 +268,14 @@ those rows. All eleven were hit and every seed passed. Other tests of the
 list may hit them as well. The rows of ``cover_cmul_at_bfly4_end`` and
 ``cover_bfly4_err_b_unpaired`` were filled in the same way from a run of
 the two tests named in them.
+The other 35 points from ``cover_bfly4_after_cmac`` to
+``cover_paired_bank_end`` were all hit in one ``make coverage`` run of the
+twelve tests ``top_mac_fft4``, ``top_mac_fft4_sizes``,
+``top_mac_bfly4_seq``, ``top_mac_bfly4_hold``, ``top_mac_bfly4_clear``,
+``top_mac_bfly4_fault``, ``top_mac_bfly4_edge``, ``top_mac_nobfly4``,
+``top_mac_bfly4_random_1``, ``top_mac_bfly4_random_2``,
+``top_mac_paired_cont`` and ``xbar``, in which all 26 seeds passed, and
+their rows name the tests of that run that hit them.
 
 Results
 =======
