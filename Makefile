@@ -233,8 +233,8 @@ mutants:
 	    --list $(TEST_LIST) --build-dir $(BUILD_DIR)/mutants --ids "$(MUTANTS)" --jobs $(TEST_JOBS)
 
 mutants-draw:
-	@test -n "$(UNIT)" -a -n "$(N)" || { echo "usage: make mutants-draw UNIT=name N=count [KIND=control|datapath]"; exit 1; }
-	cd $(ROOT) && bash dv/mutants/draw.sh $(UNIT) $(N) $(KIND)
+	@test -n "$(UNIT)" -a -n "$(N)" || { echo "usage: make mutants-draw UNIT=name N=count [KIND=control|datapath] [SINCE=rev]"; exit 1; }
+	cd $(ROOT) && SINCE=$(SINCE) bash dv/mutants/draw.sh $(UNIT) $(N) $(KIND)
 
 # ----------------------------------------------------------------------------
 # Synthesis and layout, outside CI

@@ -4,10 +4,11 @@
 # ============================================================================
 set -euo pipefail
 
-usage="usage: dv/mutants/draw.sh UNIT COUNT [control|datapath]"
+usage="usage: [SINCE=rev] dv/mutants/draw.sh UNIT COUNT [control|datapath]"
 unit=${1:?$usage}
 count=${2:?$usage}
 want_kind=${3:-}
+since=${SINCE:-}
 
 cd "$(dirname "$0")/../.."
 
@@ -55,7 +56,11 @@ classify() {
 
 # Table state
 rows=$(awk 'NR > 1 && NF' "$table" | wc -l)
-((rows + count <= table_limit)) || fail "the table holds $rows rows, so $count more would pass $table_limit"
+if [[ -z $since ]]; then
+    ((rows + count <= table_limit)) || fail "the table holds $rows rows, so $count more would pass $table_limit"
+else
+    git rev-parse --verify --quiet "$since^{commit}" >/dev/null || fail "SINCE=$since names no commit"
+fi
 # Rows that left the table keep their numbers and lines, so neither is drawn again
 [[ -f $dropped ]] || fail "missing $dropped"
 last_id=$(awk -F'\t' 'FNR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table" "$dropped")
@@ -64,6 +69,13 @@ declare -A kinds=(
     [control]=$(awk -F'\t' 'NR > 1 && $5 == "control"' "$table" | wc -l)
     [datapath]=$(awk -F'\t' 'NR > 1 && $5 == "datapath"' "$table" | wc -l)
 )
+
+# A draw on changed lines adds rows past the table limit and keeps its own
+# balance, at most half of the draw rounded up being of one kind
+if [[ -n $since ]]; then
+    kinds=([control]=0 [datapath]=0)
+    kind_limit=$(((count + 1) / 2))
+fi
 
 # Lines that hold logic
 shopt -s nullglob
@@ -77,6 +89,22 @@ candidates=$(awk '
     /(<=|[^=!<>]=[^=]|\?|if \(|case \(|==|!=)/ { print FILENAME "\t" FNR }
 ' "${files[@]}")
 [[ -n $candidates ]] || fail "rtl/$unit holds no line with logic"
+
+# Lines added or changed since the revision, by their new line numbers
+if [[ -n $since ]]; then
+    changed=$(git diff --no-color --no-ext-diff --src-prefix=a/ --dst-prefix=b/ -U0 "$since" -- "rtl/$unit" | awk '
+        /^\+\+\+ / { file = substr($2, 3); next }
+        /^@@ / {
+            split($3, span, ",")
+            first = substr(span[1], 2) + 0
+            size = (2 in span) ? span[2] + 0 : 1
+            for (k = 0; k < size; k++) print file "\t" first + k
+        }
+    ')
+    [[ -n $changed ]] || fail "rtl/$unit has no line changed since $since"
+    candidates=$(grep -xF -f <(printf '%s\n' "$changed") <<<"$candidates" || true)
+    [[ -n $candidates ]] || fail "rtl/$unit has no changed line with logic since $since"
+fi
 
 mapfile -t names < <(awk -F'\t' '!/^#/ && NF == 3 { print $1 }' "$operators")
 mapfile -t patterns < <(awk -F'\t' '!/^#/ && NF == 3 { print $2 }' "$operators")
