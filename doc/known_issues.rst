@@ -56,5 +56,3 @@ found by a test, a probe or by reading the design, each with its reason.
      - An operation without stores (SEARCH, or CMAC and MAG2 without dumps) can retire before an earlier operation that stores. A MAG2 of one step that starts right behind a CMUL of one step retires one cycle before it, and one that starts right behind a CMAC or MAG2 whose last step completes a dump period retires up to three cycles before it, so ``VSEQ_RETIRED`` can count the younger operation first. The retire log of ``top_mac_random_2`` (seed 1) holds two such pairs, a MAG2 ahead of an earlier BFLY and a MAG2 ahead of an earlier CMAC with a dump, and the model agrees. Release 1.0 behaves so, and the retire-order rule of BFLY4 holds only behind a BFLY4 in order not to change it
    * - The MAC datapath test never cuts a BFLY4
      - ``mac_datapath`` runs without faults, so the radix-4 butterflies that a fault leaves in the load path and the datapath are checked only by the top-level fault tests
-   * - The BFLY4 lines have no rows in the mutant table
-     - The table holds its limit of 30 rows, so ``make mutants-draw`` refuses further rows, and the draw takes any line of a unit rather than the new ones. Twelve faults on the new lines of the sequencer, the address generator, the crossbar and the controller were written by hand and run outside the table with the runner of ``make mutants``, and every one is killed. The one that shortens the MAC store-path hold after a fault from ten cycles to six is killed only by ``top_mac_bfly4_clear``, which clears a fault while a cut BFLY4 is still in the pipeline

@@ -123,6 +123,13 @@ the flow needs, starts `make coverage` with the coverage gate on and runs
 of each stage. The tools that run each step, and their versions, are listed
 in [tools/README.rst](tools/README.rst).
 
+The mutant table holds the 30 rows of release 1.0, drawn across the units,
+and the rows drawn later for a feature. `make mutants-draw SINCE=<rev>`
+draws such rows from the lines of a unit added or changed since that
+revision, with at most half of each draw, rounded up, of one kind. Rows are
+committed before they are run, and a row leaves the table for
+`dv/mutants/dropped.tsv` only if it does not build or its line is gone.
+
 The test runner builds each testbench once for every top, file list,
 parameter set and define set, and runs builds, programs and seeds as
 separate jobs, `TEST_JOBS` at a time (the number of cores by default). The
@@ -150,7 +157,7 @@ the target that measured it.
 | Multipath search (use case 3) | 4.98 bank reads per output in broadcast mode against 256 for a bank-parallel correlation over each lag's window (ratio 0.0195, target at most 0.125), 32.9 with 8 staggered contexts (ratio 0.152). Every peak equals numpy's argmax | `make test` (`top_uc3_search`) |
 | 1024-point transform (use case 4) | minimum SQNR 58.5 dB over 16 transforms at -6 dBFS (target 55 dB), 3,669 cycles per transform against 3,584 cycles of stage and reorder work | `make test` (`top_mac_fft`) |
 | Front end (use case 5) | bit-exact, at most 0.5 LSB from scipy.signal.lfilter for unsaturated outputs at decimation 1, 2, 4 and 8, every sample stored once at its index | `make test` (`top_dfe_fir`) |
-| Mutants | 30 rows: 25 killed, 5 proved equivalent, none waived | `make mutants` |
+| Mutants | 43 rows, none waived. 29 of the 30 rows of release 1.0: 24 killed, 5 proved equivalent (M011 left the table because the radix-4 change rewrote its line). 14 rows drawn on the lines that BFLY4 added or changed, 7 of them in control logic: 13 killed, 1 proved equivalent | `make mutants` |
 | Formal proofs (crossbar ownership and commands, queue order, job starts, front-end store path) | all proved unbounded | `make formal` |
 | Ownership models | no error, 551,808 and 12,808 states (models unchanged since their run) | `make model` |
 | Line and branch coverage of the RTL, test plan cover points | 99.8% of lines, 99.5% of branches (target 90%), 28 of 28 cover points hit | `make coverage` |
