@@ -901,56 +901,77 @@ failed timing in ``make synth`` and were changed as follows.
   with separate upper adders, and the lanes register their operand selects
   a stage early.
 
-The figures below were measured on the RTL of commit ``11d730c`` by
-``make synth`` (default build, every unit) and by ``make pnr
-PNR_UNIT=mbp_cmac PNR_CORES=2`` and ``make lec PNR_UNIT=mbp_cmac``, and
-the minimal build's by ``make synth SYNTH_BUILD=min``. The table below
-gives them beside the release figures of the sections above.
+The radix-4 work was synthesized and laid out again on the merged RTL of
+commit ``c171120``, whose RTL is that of the block with BFLY4. The table
+below gives ``make synth`` and ``make synth SYNTH_BUILD=min`` beside the
+release figures of section Synthesis Results.
 
 .. list-table::
    :header-rows: 1
    :widths: 46 27 27
 
    * - Figure
-     - Commit ``11d730c``
-     - Release
-   * - ``mbp_cmac`` cells, registers, area in the full design
-     - 32,151, 3,514, 4,295.8 um²
-     - 26,712, 3,098, 3,643.4 um²
-   * - ``mbp_cmac`` worst slack in the full design
-     - +134.1 ps
-     - +205.0 ps
-   * - ``mbp_vlsu`` (MAC) cells, registers, worst slack
-     - 5,255, 1,565, +333.7 ps
-     - 4,131, 1,258, +358.4 ps
-   * - Worst slack of the full design
-     - +59.2 ps (``mbp_dfe``)
-     - +189.3 ps
-   * - Minimal build, registers and worst slack
-     - 28,672, +4.7 ps (``mbp_ctl``)
-     - 28,672, +48.7 ps
-   * - Worst slack of the radix-4 stage 3 and stage 4 adds
-     - +498.3 ps and +577.5 ps
-     -
-   * - ``mbp_cmac`` layout, cells of its own synthesis
-     - 32,636
-     - 27,089
-   * - ``mbp_cmac`` layout, setup (WC) and hold (BC)
-     - +51.2 ps and +21.0 ps
-     - +57.2 ps and +20.5 ps
-   * - ``mbp_cmac`` layout, DRC, antenna and unrouted nets
-     - 0, 0, 0
-     - 0, 0, 0
-   * - ``mbp_cmac`` equivalence of the routed netlist
-     - pass (exit 0)
-     - pass (exit 0)
+     - With BFLY4 (``c171120``)
+     - Release 1.0 (``e33cf69``)
+   * - Cells and registers, default build
+     - 338,032 and 48,522
+     - 328,579 and 47,591
+   * - Worst slack, default build
+     - +119.1 ps (``mbp_ctl``)
+     - +60.0 ps (``mbp_ctl``)
+   * - ``mbp_cmac`` cells, registers and worst slack, default build
+     - 32,187, 3,514, +130.9 ps
+     - 26,565, 3,098, +154.8 ps
+   * - ``mbp_vlsu`` (MAC) cells, registers and worst slack
+     - 5,337, 1,565, +280.8 ps
+     - 4,135, 1,258, +383.3 ps
+   * - ``mbp_mem`` cells, registers and worst slack
+     - 22,830, 1,296, +208.5 ps
+     - 20,162, 1,104, +279.8 ps
+   * - Worst slack, minimal build
+     - -73.6 ps (``mbp_ctl``, 9 failing endpoints)
+     - +129.6 ps (``mbp_cmac``)
 
-The layout's worst setup path is the release's ``fifo_offset_i`` to
-``irq_fifo_o`` port path, and its worst hold path runs from the radix-4
-stage 4 register to ``store_o``. The full design's worst path moved to the
-front end, whose RTL did not change, as synthesis margins move from run to
-run. The minimal build keeps the release's register count, so nothing of
-the radix-4 datapath is left in it.
+The minimal build misses the clock on one path family of the controller,
+from the register-bus request to ``mtval`` of the memory stage (29
+levels). The controller's RTL changed only in the decode of the vector
+operation codes, and the same path met with +64.7 ps to its CSR copy in
+the same run. The path has moved by more than 200 ps between runs before
+(section Worst Paths), and it is listed in the known issues.
+
+The units that the radix-4 work changed were laid out again on commit
+``c171120`` by ``make pnr`` and checked by ``make lec``, as the table
+below gives. The MAC cluster's layout holds the MAC versions of the
+sequencer and the load path and the datapath.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 16 16 16
+
+   * - Layout
+     - Instances
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Router DRC, slew, unrouted
+     - Equivalence
+   * - ``mbp_mac_cluster``
+     - 47,535
+     - +239.7
+     - +16.3
+     - 0, 0, 0
+     - pass (exit 0)
+   * - ``mbp_mem``
+     - 51,618
+     - +92.2
+     - +24.5
+     - 0, 0, 0
+     - pass (exit 0)
+   * - ``mbp_xbar``
+     - 43,903
+     - +48.8
+     - +1.1
+     - 0, 0, 0
+     - pass (exit 0)
 
 Misses
 ======
