@@ -960,6 +960,12 @@ sequencer and the load path and the datapath.
      - +16.3
      - 0, 0, 0
      - pass (exit 0)
+   * - ``mbp_cmac``
+     - 37,416
+     - +40.6
+     - +18.2
+     - 0, 0, 0
+     - pass (exit 0)
    * - ``mbp_mem``
      - 51,618
      - +92.2

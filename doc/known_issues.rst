@@ -61,4 +61,4 @@ found by a test, a probe or by reading the design, each with its reason.
    * - The minimal build with BFLY4 misses the clock in the controller
      - ``make synth SYNTH_BUILD=min`` on commit ``c171120`` gives -73.6 ps (9 failing endpoints) from the controller's register-bus request to ``mtval`` of the memory stage, a path that met with +159.4 ps in the release run. The controller changed only in its operation decode, and this path has moved by more than 200 ps between runs of other RTL. No fix was tried yet. The default build meets with +119.1 ps
    * - The layouts of the radix-4 work are partial
-     - ``mbp_mac_cluster``, ``mbp_mem`` and ``mbp_xbar`` were laid out and proved equal on the merged RTL. The runs of ``mbp_cmac``, ``mbp_alu_cluster`` and ``mbp_ctl`` on the same RTL stopped when the disk filled, and the whole-block layout was not run on it
+     - ``mbp_mac_cluster``, ``mbp_cmac``, ``mbp_mem`` and ``mbp_xbar`` were laid out and proved equal on the merged RTL. The first runs of ``mbp_alu_cluster`` and ``mbp_ctl`` on the same RTL stopped when the disk filled, and the whole-block layout was not run on it
