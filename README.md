@@ -194,7 +194,7 @@ also holds its constraints and layout settings.
 | Synthesized netlist from unknown state | nine top-level tests pass, every output known after reset | `make gls` |
 | DMA throughput without backpressure | 1 row per cycle (1,024 rows in 1,038 cycles) | `make test` (`dma_throughput`) |
 | Radix-4 1024-point transform (later work) | minimum SQNR 60.24 dB over 32 transforms at -6 dBFS (target 55 dB), against 58.58 dB for the radix-2 model on the same inputs, 2,353 cycles per transform against 5 x 256 + 1,024 = 2,304 plus fill, bit-exact and retire-exact | `make test` (`top_mac_fft4`), run of `.ci/run` on commit 1a6e08d |
-| Radix-4 and mixed-radix transforms of 16 to 512 points (later work) | SQNR 64.1 to 79.6 dB, 1.4 to 3.9 dB above the radix-2 model, and the inverse of each forward result within 0.92 LSB of the input per part | `make test` (`top_mac_fft4_sizes`), same run |
+| Radix-4 and mixed-radix transforms of 16 to 512 points (later work) | SQNR 64.1 to 79.6 dB, 0.3 to 3.9 dB above the radix-2 model, and the inverse of each forward result within 0.92 LSB of the input per part | `make test` (`top_mac_fft4_sizes`), same run |
 | Synthesis with BFLY4 (later work) | default build +119.1 ps, minimal build -73.6 ps in the controller (listed in the known issues) | `make synth` on commit c171120 |
 | Layout with BFLY4 (later work) | `mbp_mac_cluster`, `mbp_cmac`, `mbp_mem` and `mbp_xbar` routed with no violation, positive setup and hold at both corners, proved equal to their RTL | `make pnr`, `make lec` on commit c171120 |
 
