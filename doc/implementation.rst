@@ -978,6 +978,18 @@ sequencer and the load path and the datapath.
      - +1.1
      - 0, 0, 0
      - pass (exit 0)
+   * - ``mbp_alu_cluster``
+     - 78,235
+     - +281.6
+     - +20.0
+     - 0, 0, 0
+     - pass (exit 0)
+   * - ``mbp_ctl``
+     - 27,319
+     - +110.9
+     - +30.2
+     - 0, 0, 0
+     - pass (exit 0)
 
 Misses
 ======

@@ -60,5 +60,5 @@ found by a test, a probe or by reading the design, each with its reason.
      - The sequencer module serves both clusters, and the radix-4 work changed it. A bounded equivalence check of the ALU instance before and after the change found one difference (the rate of a descriptor in the new paired mode reached a field of the ALU step record), which was fixed. The check run again to 12 and 14 cycles did not finish, so it is undecided. Every test of the ALU cluster passes on the changed RTL
    * - The minimal build with BFLY4 misses the clock in the controller
      - ``make synth SYNTH_BUILD=min`` on commit ``c171120`` gives -73.6 ps (9 failing endpoints) from the controller's register-bus request to ``mtval`` of the memory stage, a path that met with +159.4 ps in the release run. The controller changed only in its operation decode, and this path has moved by more than 200 ps between runs of other RTL. No fix was tried yet. The default build meets with +119.1 ps
-   * - The layouts of the radix-4 work are partial
-     - ``mbp_mac_cluster``, ``mbp_cmac``, ``mbp_mem`` and ``mbp_xbar`` were laid out and proved equal on the merged RTL. The first runs of ``mbp_alu_cluster`` and ``mbp_ctl`` on the same RTL stopped when the disk filled, and the whole-block layout was not run on it
+   * - The whole block with BFLY4 was not laid out
+     - The six units that the radix-4 work changed or that hold a changed module (``mbp_mac_cluster``, ``mbp_cmac``, ``mbp_mem``, ``mbp_xbar``, ``mbp_alu_cluster`` and ``mbp_ctl``) were laid out and proved equal on the merged RTL. The whole-block layout was run only on the release RTL

@@ -183,7 +183,7 @@ also holds its constraints and layout settings.
 | Multipath search (use case 3) | 4.98 bank reads per output in broadcast mode against 256 for a bank-parallel correlation over each lag's window (ratio 0.0195, target at most 0.125), 32.9 with 8 staggered contexts (ratio 0.152). Every peak equals numpy's argmax | `make test` (`top_uc3_search`) |
 | 1024-point transform (use case 4) | minimum SQNR 58.5 dB over 16 transforms at -6 dBFS (target 55 dB), 3,669 cycles per transform against 3,584 cycles of stage and reorder work | `make test` (`top_mac_fft`) |
 | Front end (use case 5) | bit-exact, at most 0.5 LSB from scipy.signal.lfilter for unsaturated outputs at decimation 1, 2, 4 and 8, every sample stored once at its index | `make test` (`top_dfe_fir`) |
-| Mutants | 43 rows, none waived. 29 of the 30 rows of release 1.0: 24 killed, 5 proved equivalent (M011 left the table because the radix-4 change rewrote its line). 14 rows drawn on the lines that BFLY4 added or changed, 7 of them in control logic: 13 killed, 1 proved equivalent | `make mutants` |
+| Mutants | 30 rows: 25 killed, 5 proved equivalent, none waived | `make mutants` |
 | Formal proofs (crossbar ownership and commands, queue order, job starts, front-end store path) | all proved unbounded | `make formal` |
 | Ownership models | no error, 551,808 and 12,808 states (models unchanged since their run) | `make model` |
 | Line and branch coverage of the RTL, test plan cover points | 99.8% of lines, 99.5% of branches (target 90%), 30 of 30 cover points hit | `make coverage` |
@@ -196,6 +196,10 @@ also holds its constraints and layout settings.
 | Radix-4 1024-point transform (later work) | minimum SQNR 60.24 dB over 32 transforms at -6 dBFS (target 55 dB), against 58.58 dB for the radix-2 model on the same inputs, 2,353 cycles per transform against 5 x 256 + 1,024 = 2,304 plus fill, bit-exact and retire-exact | `make test` (`top_mac_fft4`), run of `.ci/run` on commit 1a6e08d |
 | Radix-4 and mixed-radix transforms of 16 to 512 points (later work) | SQNR 64.1 to 79.6 dB, 0.3 to 3.9 dB above the radix-2 model, and the inverse of each forward result within 0.92 LSB of the input per part | `make test` (`top_mac_fft4_sizes`), same run |
 | Synthesis with BFLY4 (later work) | default build +119.1 ps, minimal build -73.6 ps in the controller (listed in the known issues) | `make synth` on commit c171120 |
-| Layout with BFLY4 (later work) | `mbp_mac_cluster`, `mbp_cmac`, `mbp_mem` and `mbp_xbar` routed with no violation, positive setup and hold at both corners, proved equal to their RTL | `make pnr`, `make lec` on commit c171120 |
+| Tests with BFLY4 (later work) | 259 runs pass, none fail | `make test`, run of `.ci/run` on a clean clone of commit 1a6e08d |
+| Mutants with BFLY4 (later work) | 43 rows, none waived. 29 of the 30 rows of release 1.0: 24 killed, 5 proved equivalent (M011 left the table because the radix-4 change rewrote its line). 14 rows drawn on the lines that BFLY4 added or changed, 7 of them in control logic: 13 killed, 1 proved equivalent | `make mutants`, same run |
+| Coverage with BFLY4 (later work) | 96.1% of lines, 96.1% of branches (target 90%), 67 of 67 cover points hit | `make coverage`, same run |
+| Full CI run with BFLY4 (later work) | 20.7 minutes with every stage passed | `.ci/run`, same run |
+| Layout with BFLY4 (later work) | `mbp_mac_cluster`, `mbp_cmac`, `mbp_mem`, `mbp_xbar`, `mbp_alu_cluster` and `mbp_ctl` routed with no violation, positive setup and hold at both corners, proved equal to their RTL | `make pnr`, `make lec` on commit c171120 |
 
 Synthesis timing moves from run to run, as listed in the known issues.
