@@ -293,7 +293,15 @@ minutes, because the other stages ran beside coverage. Layout runs and
 other simulations ran on the machine at the same time. Every top-level
 seed runs its reference model again, as in ``make test``.
 
-The following table gives the figures per unit after the exclusions.
+With the radix-4 work merged, the same stage in a run of ``.ci/run`` on a
+clean clone of commit ``1a6e08d`` passed 259 seeds and hit all 67 cover
+points, with 96.1% of lines (4,326 of 4,503) and 96.1% of branches (4,858
+of 5,054). Most of the drop is the twiddle ROM, whose entries 512 to 767
+that are not multiples of 3 are never read (170 lines), because BFLY4
+reads index 3k there and BFLY never reads past 511.
+
+The following table gives the figures per unit after the exclusions, from
+the release run.
 
 .. list-table::
    :header-rows: 1

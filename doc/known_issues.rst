@@ -62,3 +62,5 @@ found by a test, a probe or by reading the design, each with its reason.
      - ``make synth SYNTH_BUILD=min`` on commit ``c171120`` gives -73.6 ps (9 failing endpoints) from the controller's register-bus request to ``mtval`` of the memory stage, a path that met with +159.4 ps in the release run. The controller changed only in its operation decode, and this path has moved by more than 200 ps between runs of other RTL. No fix was tried yet. The default build meets with +119.1 ps
    * - The whole block with BFLY4 was not laid out
      - The six units that the radix-4 work changed or that hold a changed module (``mbp_mac_cluster``, ``mbp_cmac``, ``mbp_mem``, ``mbp_xbar``, ``mbp_alu_cluster`` and ``mbp_ctl``) were laid out and proved equal on the merged RTL. The whole-block layout was run only on the release RTL
+   * - The twiddle ROM holds entries that no operation reads
+     - The ROM gives W(k) for every k up to 767, as the specification states, but above 511 only the multiples of 3 are read (W(3k) of BFLY4), so 170 entries are never read. They cost area and show as 170 unhit lines in ``make coverage``, which still meets its gate with 96.1%
