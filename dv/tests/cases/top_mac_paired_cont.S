@@ -76,40 +76,4 @@ main:
 # Bank lending
 # ============================================================================
 
-# COPY of length a0 whose first store finds bank 4 lent to the DMA for one
-# cycle; waits for the fault, reads its record and clears it
-lend_bank:
-        li      t0, MBP_XBAR_OWN_CMD
-        li      t1, MBP_OWN_CMD(MBP_OWN_TRANSFER, 4, MBP_OWNER_MAC, MBP_OWNER_DMA)
-        li      t2, MBP_OWN_CMD(MBP_OWN_TRANSFER, 4, MBP_OWNER_DMA, MBP_OWNER_MAC)
-        VMAC    MOP_COPY, 0
-        .rept   LEND_NOPS
-        nop
-        .endr
-        sw      t1, 0(t0)
-        nop
-        sw      t2, 0(t0)
-        j       clear_fault
-
-# The same with the first read, which enters one cycle after the push
-lend_read_bank:
-        li      t0, MBP_XBAR_OWN_CMD
-        li      t1, MBP_OWN_CMD(MBP_OWN_TRANSFER, 4, MBP_OWNER_MAC, MBP_OWNER_DMA)
-        li      t2, MBP_OWN_CMD(MBP_OWN_TRANSFER, 4, MBP_OWNER_DMA, MBP_OWNER_MAC)
-        sw      t1, 0(t0)
-        VMAC    MOP_COPY, 0
-        sw      t2, 0(t0)
-
-clear_fault:
-        li      t0, MBP_VSEQ_STATUS(MBP_VMAC_BASE)
-1:      lw      t1, 0(t0)
-        andi    t1, t1, 1
-        beqz    t1, 1b
-        li      t0, MBP_VSEQ_FAULT_PC(MBP_VMAC_BASE)
-        lw      t1, 0(t0)
-        li      t0, MBP_VSEQ_CTRL(MBP_VMAC_BASE)
-        li      t1, MBP_VSEQ_CTRL_CLEAR
-        sw      t1, 0(t0)
-        li      t0, MBP_VSEQ_STATUS(MBP_VMAC_BASE)
-        lw      t1, 0(t0)
-        ret
+        MAC_LEND_ROUTINES 4, 4, LEND_NOPS
