@@ -4,6 +4,7 @@
 # ============================================================================
 
 import argparse
+import bisect
 import json
 import os
 import random
@@ -772,6 +773,47 @@ def filter_check(model):
     return 1 if failures else 0
 
 
+# Cycles from a retire to the memory stage of the store that a poll of
+# VSEQ_RETIRED releases at the earliest: the load sees the count in the next
+# cycle and its branch is in execute 3 cycles after the load.
+POLL_REACTION = 5
+
+
+def handover_counts(model):
+    """Banks taken from the MAC cluster at the earliest a poll allows after the last operation storing into them.
+
+    The operation right behind the storing one either retires before it
+    (overtaken, counted against the first and against the second retire) or
+    in the same cycle.
+    """
+    operations = [item for item in model.mac.operations
+                  if not item.is_config and not item.config_error and item.start is not None and item.retire is not None
+                  and (item.cut is None or item.retire <= item.cut + 1)]
+    storing = [[] for _ in range(xbar.BANKS)]
+    for number, item in enumerate(operations):
+        for bank in sorted({access.bank for access in item.presented(item.stores)}):
+            storing[bank].append((item.start, number))
+    counts = {"handover_overtaken_first": 0, "handover_overtaken_both": 0, "handover_same_retire": 0}
+    for bank in range(xbar.BANKS):
+        starts = [start for start, _ in storing[bank]]
+        changes = model.ownership.changes[bank]
+        for (_, before), (effective, after) in zip(changes, changes[1:]):
+            if before != xbar.MAC or after == xbar.MAC:
+                continue
+            made = effective - xbar.OWN_DELAY
+            place = bisect.bisect_left(starts, made)
+            if place == 0 or storing[bank][place - 1][1] + 1 >= len(operations):
+                continue
+            number = storing[bank][place - 1][1]
+            older, younger = operations[number], operations[number + 1]
+            if younger.retire < older.retire:
+                counts["handover_overtaken_first"] += made == younger.retire + POLL_REACTION
+                counts["handover_overtaken_both"] += made == older.retire + POLL_REACTION
+            elif younger.retire == older.retire:
+                counts["handover_same_retire"] += made == older.retire + POLL_REACTION
+    return counts
+
+
 def check_expectations(model, expectations, limits=()):
     """Cases that the run must contain, counted in the model."""
     starts = model.events.starts
@@ -801,6 +843,7 @@ def check_expectations(model, expectations, limits=()):
         "reset_edge_beat": sum(1 for channel in model.front_end.channels for first, last in channel.reset_windows
                                if first > 0 and any(cycle == last + 1 for cycle, _ in channel.accepted)),
     }
+    counts.update(handover_counts(model))
     stored = {}
     stored_cycles = set()
     for channel in model.front_end.channels:
