@@ -53,7 +53,7 @@ found by a test, a probe or by reading the design, each with its reason.
    * - The ownership collision test checks the in-flight rule on half its commands
      - In ``top_own_collide`` the host's commands that meet the controller's RELEASE also find the bank free, so their SLVERR has a second cause. Only those that meet the controller's CLAIM are refused by the in-flight rule alone
    * - Retires can overtake an operation that stores
-     - An operation without stores (SEARCH, or CMAC and MAG2 without dumps) can retire before an earlier operation that stores, because it retires at its last accumulator update. A MAG2 of one step right behind a CMUL of one step retires one cycle before it, and one right behind a CMAC or MAG2 whose last step completes a dump period up to three cycles before it, so ``VSEQ_RETIRED`` can count the younger operation first. The retire log of ``top_mac_random_2`` holds two such pairs, and the model predicts both. A poll of ``VSEQ_RETIRED`` sees the count one cycle after it moves, and by the controller timing the ownership command that such a poll releases takes effect several cycles later, after the overtaken results have landed. This was worked out from the timing tables and no test hands over a bank in that window. Behind a BFLY4, whose results come two cycles later, an operation is held at its start until it cannot retire first
+     - An operation without stores (SEARCH, or CMAC and MAG2 without dumps) can retire before an earlier operation that stores, because it retires at its last accumulator update. A CMAC or MAG2 of one step right behind a CMUL, COPY or BFLY of one step retires one cycle before it, and right behind a CMAC or MAG2 whose last step completes a dump period three cycles before it (a SEARCH two), so ``VSEQ_RETIRED`` can count the younger operation first. The retire log of ``top_mac_random_2`` holds two such pairs, and the model predicts both. ``top_mac_overtake`` runs each of these pairs, and SEARCH behind element stores, and hands the store bank to the DMA by one TRANSFER made 5 cycles after the retire that a ``VSEQ_RETIRED`` poll waits for, which is the earliest a poll allows, once when the count first moves and once when it counts the younger operation. The DMA saves the rows at once. ``top_mac_overtake_bfly4`` does the same behind a BFLY4 of 2 butterflies, which start rule 5 holds CMAC, MAG2 and SEARCH behind until they retire in its cycle. Every saved row equals the model's result and no store is refused. The DMA reads the bank only after its descriptor fetch, so these tests show that the overtaken stores land before the ownership change, not that a read in the first cycles after the change sees them. A hand-over to the ALU cluster, whose reads reach the bank sooner, a hand-over by the host and operations of more than one step are not tested in that window
    * - The MAC datapath test never cuts a BFLY4
      - ``mac_datapath`` runs without faults, so the radix-4 butterflies that a fault leaves in the load path and the datapath are checked only by the top-level fault tests
    * - The ALU sequencer is not proved unchanged by the radix-4 work
