@@ -21,7 +21,7 @@ from mbp_model.glb import Global  # noqa: E402
 from mbp_model.mbx import Mailbox  # noqa: E402
 from mbp_model.scenario import Scenario, number  # noqa: E402
 from mbp_model.vmac import MacCluster, VmacRegisters  # noqa: E402
-from mbp_model.vseq import AluCluster, UnsupportedError, VseqRegisters  # noqa: E402
+from mbp_model.vseq import ENTER_DELAY, AluCluster, UnsupportedError, VseqRegisters  # noqa: E402
 
 MASK128 = (1 << 128) - 1
 ABORT_CUT = -1
@@ -784,7 +784,9 @@ def handover_counts(model):
 
     The operation right behind the storing one either retires before it
     (overtaken, counted against the first and against the second retire) or
-    in the same cycle.
+    in the same cycle. A bank that goes to the ALU cluster at that cycle is
+    counted again by the cycle in which the cluster's first read enters it:
+    in the cycle the change takes effect, or in the next one.
     """
     operations = [item for item in model.mac.operations
                   if not item.is_config and not item.config_error and item.start is not None and item.retire is not None
@@ -793,9 +795,17 @@ def handover_counts(model):
     for number, item in enumerate(operations):
         for bank in sorted({access.bank for access in item.presented(item.stores)}):
             storing[bank].append((item.start, number))
-    counts = {"handover_overtaken_first": 0, "handover_overtaken_both": 0, "handover_same_retire": 0}
+    alu_reads = [[] for _ in range(xbar.BANKS)]
+    for item in model.alu.operations:
+        if item.is_config or item.start is None:
+            continue
+        for access in item.presented(item.reads):
+            alu_reads[access.bank].append(access.cycle + ENTER_DELAY)
+    counts = {"handover_overtaken_first": 0, "handover_overtaken_both": 0, "handover_same_retire": 0,
+              "handover_alu_read_at_change": 0, "handover_alu_read_next": 0}
     for bank in range(xbar.BANKS):
         starts = [start for start, _ in storing[bank]]
+        entries = sorted(alu_reads[bank])
         changes = model.ownership.changes[bank]
         for (_, before), (effective, after) in zip(changes, changes[1:]):
             if before != xbar.MAC or after == xbar.MAC:
@@ -806,11 +816,22 @@ def handover_counts(model):
                 continue
             number = storing[bank][place - 1][1]
             older, younger = operations[number], operations[number + 1]
+            earliest = False
             if younger.retire < older.retire:
-                counts["handover_overtaken_first"] += made == younger.retire + POLL_REACTION
-                counts["handover_overtaken_both"] += made == older.retire + POLL_REACTION
+                first = made == younger.retire + POLL_REACTION
+                both = made == older.retire + POLL_REACTION
+                counts["handover_overtaken_first"] += first
+                counts["handover_overtaken_both"] += both
+                earliest = first or both
             elif younger.retire == older.retire:
-                counts["handover_same_retire"] += made == older.retire + POLL_REACTION
+                earliest = made == older.retire + POLL_REACTION
+                counts["handover_same_retire"] += earliest
+            if not earliest or after != xbar.ALU:
+                continue
+            place = bisect.bisect_left(entries, effective)
+            if place < len(entries):
+                counts["handover_alu_read_at_change"] += entries[place] == effective
+                counts["handover_alu_read_next"] += entries[place] == effective + 1
     return counts
 
 
