@@ -126,7 +126,9 @@ class Controller:
         ready = self.jump_ready if decoded.opcode in (iss.OPC_BRANCH, iss.OPC_JALR) else self.ready
         execute = max([self.front] + [ready[reg] for reg in decoded.sources])
 
-        cause = self.interrupt_at(execute)
+        # A divide in execute completes first, also when the interrupt comes
+        # in its first cycle, so the next instruction takes it
+        cause = None if self.divide(decoded) else self.interrupt_at(execute)
         if cause is not None:
             self.trap(execute, cause, 0, decoded.pc, INTERRUPT_DELAY, "interrupt")
             return
@@ -157,6 +159,13 @@ class Controller:
             self.end_cycle = last + EXECUTE_TO_WRITEBACK
         elif outcome.kind == "wfi":
             self.wait(last)
+
+    @staticmethod
+    def divide(decoded):
+        return (
+            decoded.opcode == iss.OPC_OP and decoded.funct7 == 0x01 and decoded.funct3 >= 4
+            and not decoded.illegal and not decoded.fetch_fault
+        )
 
     @staticmethod
     def use_distance(outcome, jump=False):

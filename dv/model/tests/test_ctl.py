@@ -455,6 +455,19 @@ class Timing(unittest.TestCase):
         self.assertEqual(controller.hart.x[10], 0x1C)
         self.assertEqual(cycles(controller)[HANDLER], 9 + 34 + 4 + 2)
 
+    def test_divide_completes_before_interrupt_in_its_first_cycle(self):
+        setup = handler_setup() + li("t1", iss.MIE_MEIE) + [
+            csr("csrrw", 0, iss.CSR_MIE, "t1"),
+            csr("csrrsi", 0, iss.CSR_MSTATUS, 8),
+        ]
+        body = setup + [op("div", "s0", "t1", "t1"), NOP]
+        handler = [csr("csrrs", "a0", iss.CSR_MEPC, 0)] + end_sequence()
+        scenario = Scenario(irq_ext=Level([(9, 1)]))
+        controller = run(image((0, body), (HANDLER, handler)), scenario)
+        self.assertEqual(cycles(controller)[0x18], 9 + 33 + 2)
+        self.assertEqual(controller.hart.x[10], 0x1C)
+        self.assertEqual(cycles(controller)[HANDLER], 9 + 34 + 4 + 2)
+
     def test_job_start_on_time_and_late(self):
         for due, execute in ((30, 33), (3, 9)):
             with self.subTest(due=due):
