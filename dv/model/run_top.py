@@ -381,6 +381,7 @@ def main():
     parser.add_argument("--retire-mac", help="predicted MAC retire lines (CYCLE PC)")
     parser.add_argument("--banks", help="folder for the expected bank images")
     parser.add_argument("--events", help="traps, interrupts, job starts and DMA lists")
+    parser.add_argument("--irq-rises", help="cycles in which an interrupt source of the controller rises, with its cause")
     parser.add_argument("--compare-commits", help="RTL commit log to compare with --out")
     parser.add_argument("--compare-retire-alu", help="RTL ALU retire log to compare with --retire-alu")
     parser.add_argument("--compare-retire-mac", help="RTL MAC retire log to compare with --retire-mac")
@@ -470,6 +471,10 @@ def main():
                 events.write(event.line() + "\n")
             for entry in model.dma.lists:
                 events.write(f"{entry['cycle']} dma {entry['head']:08x} cause {entry['cause']} descriptors {entry['descriptors']}\n")
+    if args.irq_rises and controller.end_cycle is not None:
+        with open(args.irq_rises, "w", encoding="ascii") as rises:
+            for cycle, cause in interrupt_rises(model, controller.end_cycle):
+                rises.write(f"{cycle} {cause:08x}\n")
 
     retires = sum(len(run[1]) for run in model.runs)
     mac_retires = sum(len(run[2]) for run in model.runs)
@@ -526,6 +531,24 @@ def main():
 # ============================================================================
 # DMA abort
 # ============================================================================
+
+
+def interrupt_rises(model, end):
+    """Rising edges of mip.MEIP, ahead of the guard and the job hold, and of both fault levels."""
+    sources = (
+        (iss.INT_EXTERNAL, model.events.pending_level),
+        (iss.INT_ALU_FAULT, model.alu.faulted),
+        (iss.INT_MAC_FAULT, model.mac.faulted),
+    )
+    rises = []
+    for cause, level in sources:
+        previous = False
+        for cycle in range(end + 1):
+            now = bool(level(cycle))
+            if now and not previous:
+                rises.append((cycle, cause))
+            previous = now
+    return sorted(rises)
 
 
 def compare_sysmem(memory, path):
