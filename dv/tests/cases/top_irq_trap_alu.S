@@ -1,0 +1,168 @@
+# ============================================================================
+# top_irq_trap_alu.S  ALU fault interrupt across traps, and dropped pushes
+# ============================================================================
+
+#include "top_irq_trap.inc"
+
+        .equ    LOAD_LIST,      0x00001000
+        .equ    FAULT_LENGTH,   4
+
+# ============================================================================
+# Sweeps
+# ============================================================================
+
+# A THR on bank 0, which the ALU cluster does not own, is refused at its
+# first read. The cluster is faulted from 5 cycles after the THR's execute
+# cycle, so gap g makes the interrupt arrive 4 - g cycles from the execute
+# cycle of the instruction under test.
+        .macro  FAULT_ARRIVAL kind, gap, traps
+        VALU    OP_THR, LM_ONE
+        FILL    \gap
+irq_trap_alu_\kind\()_\gap:
+        UNDER_\kind
+        FILL    AFTER
+        SETTLE  \kind
+        .set    TRAPS, TRAPS + \traps
+        .set    INTERRUPTS, INTERRUPTS + 1
+        .endm
+
+        .macro  FAULT_SWEEP kind, traps
+        .irp    gap, 0, 1, 2, 3, 4, 5, 6, 7, 8
+        FAULT_ARRIVAL \kind, \gap, \traps
+        .endr
+        .endm
+
+# The configuration write 4 instructions after the THR is in execute in the
+# fault cycle F, so the cluster drops it and it traps as illegal in its
+# memory stage, where the fault interrupt is due as well. The external
+# interrupt is swept around it: a stale arm in slot s before the write
+# arrives s - 4 cycles from the write's execute cycle and a doorbell in slot
+# s arrives s - 2 from it. Gap g makes that 3 - g. The doorbell takes the
+# slot of the THR's own offset.
+        .macro  DROP_ARRIVAL gap
+        .if     \gap == 3
+        FILL    4
+        VALU    OP_THR, LM_ONE
+        FILL    1
+        sw      s10, 0(a5)
+        FILL    1
+        .elseif \gap < 3
+        FILL    4
+        VALU    OP_THR, LM_ONE
+        FILL    2 - \gap
+        sw      s10, 0(s9)
+        FILL    \gap
+        .else
+        FILL    7 - \gap
+        sw      s10, 0(s9)
+        FILL    \gap - 4
+        VALU    OP_THR, LM_ONE
+        FILL    3
+        .endif
+irq_trap_ext_drop_\gap:
+        .insn r 0x0b, 1, CFG_POST, x0, zero, x0
+        FILL    AFTER
+        .endm
+
+# ============================================================================
+# Program
+# ============================================================================
+
+        .text
+        .globl  main
+main:
+        la      t0, handler
+        csrw    mtvec, t0
+
+# One THR on loaded samples, so that the retire log is compared as well
+        OWN     MBP_OWN_CLAIM, 1, 0, MBP_OWNER_DMA
+        OWN     MBP_OWN_CLAIM, 2, 0, MBP_OWNER_ALU
+        DMA_RUN LOAD_LIST, 5
+        OWN     MBP_OWN_TRANSFER, 1, MBP_OWNER_DMA, MBP_OWNER_ALU
+        VCFG    CFG_A0, DESC0(0, 1, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
+        li      a0, 64
+        li      a1, 100
+        VALU    OP_THR, LM_ONE
+        WAIT_RETIRED 1
+
+# Later THRs read bank 0 and fault
+        VCFG    CFG_A0, DESC0(0, 0, LINEAR, 1)
+        li      a0, FAULT_LENGTH
+        li      a1, 0
+        UNDER_SETUP
+        STALE_SETUP
+        li      t0, MBP_EVT_IRQ_EN_CTL
+        li      t1, MBP_IRQ_TRIG_STALE | MBP_IRQ_C2H_BELL
+        sw      t1, 0(t0)
+        li      t0, MIE_ALU_FAULT | MIE_MEIE
+        csrw    mie, t0
+        csrsi   mstatus, MSTATUS_MIE
+
+# Fault interrupt across refused register accesses
+        FAULT_SWEEP load_refused, 1
+        FAULT_SWEEP load_unmapped, 1
+        FAULT_SWEEP store_refused, 1
+        FAULT_SWEEP store_rejected, 1
+
+# Across misaligned and access faults found in execute
+        FAULT_SWEEP load_misaligned, 1
+        FAULT_SWEEP store_misaligned, 1
+        FAULT_SWEEP load_itcm, 1
+        FAULT_SWEEP load_byte_reg, 1
+
+# Across ECALL, EBREAK, an illegal instruction and a divide
+        FAULT_SWEEP ecall, 1
+        FAULT_SWEEP ebreak, 1
+        FAULT_SWEEP illegal, 1
+        FAULT_SWEEP divide, 0
+
+# Beside an accepted load of the fault status and an accepted store
+        FAULT_SWEEP load_fault_status, 0
+        FAULT_SWEEP store_accepted, 0
+        CHECK_LOG
+
+# External interrupt across a dropped push
+        .irp    gap, 0, 1, 2, 3, 4, 5, 6, 7
+        DROP_ARRIVAL \gap
+        .endr
+
+        FINAL_CHECKS
+        li      a0, 1
+        j       mbp_exit
+
+# ============================================================================
+# Trap handler
+# ============================================================================
+
+# Exceptions step over the trapping instruction. The external interrupt
+# clears its two sources, and the fault interrupt clears the fault and waits
+# until the status shows it cleared.
+        .balign 4
+handler:
+        LOG_ENTRY
+        bltz    t3, 1f
+        addi    t4, t4, 4
+        csrw    mepc, t4
+        mret
+1:      slli    t4, t3, 1
+        li      t5, 0x10 << 1
+        bgeu    t4, t5, 2f
+        li      t4, MBP_IRQ_TRIG_STALE | MBP_IRQ_C2H_BELL
+        sw      t4, 0(s11)
+        mret
+2:      li      t4, MBP_VSEQ_CTRL(MBP_VALU_BASE)
+        li      t5, MBP_VSEQ_CTRL_CLEAR
+        sw      t5, 0(t4)
+        li      t4, MBP_VSEQ_STATUS(MBP_VALU_BASE)
+3:      lw      t5, 0(t4)
+        andi    t5, t5, MBP_VSEQ_STATUS_FAULT
+        bnez    t5, 3b
+        mret
+
+        .bss
+        .balign 4
+scratch:
+        .space  4
+trap_log:
+        .space  12 * 4 * 9 * 16
