@@ -146,6 +146,12 @@ again, and its lists of tests were not copied into the table.
    * - ``cover_start_with_irq``
      - A job start and a due interrupt meet while the controller waits
      - ``ctl_job``, ``ctl_model_wfi``
+   * - ``cover_irq_at_refused_access``
+     - A refused register access traps in the memory stage while an interrupt is due
+     - ``top_irq_trap``, ``top_irq_trap_alu``
+   * - ``cover_irq_at_mem_exception``
+     - An exception found in execute is in the memory stage while an interrupt is due, outside the cycle after an interrupt is taken
+     - ``top_irq_trap``, ``top_irq_trap_alu``
    * - ``cover_trig_pair``
      - Two triggers fire on one sample
      - ``evt_directed``, ``evt_random``
@@ -258,7 +264,7 @@ The two job points are bound to the top level, because they need the
 controller's execute and retire signals beside the trigger unit's fire.
 They are therefore not hit in the trigger unit's own testbench.
 
-The table holds 67 points. The rows of the eleven points added or changed
+The table holds 69 points. The rows of the eleven points added or changed
 after the run under Results (``cover_circ_wrap``,
 ``cover_trig_at_job_end``, ``cover_jump_mid_vector``, the four
 ``cover_fir_store`` points, ``cover_own_ctl_host``, ``cover_fire_at_wfi``,
@@ -267,7 +273,12 @@ that hit them in one ``make coverage`` run of only the ten tests named in
 those rows. All eleven were hit and every seed passed. Other tests of the
 list may hit them as well. The rows of ``cover_cmul_at_bfly4_end`` and
 ``cover_bfly4_err_b_unpaired`` were filled in the same way from a run of
-the two tests named in them.
+the two tests named in them, and so were the rows of the two points of
+interrupts at precise traps. In that run every seed of ``top_irq_trap``
+and ``top_irq_trap_alu`` hit ``cover_irq_at_refused_access`` 4 times, once
+for each kind of refused access, and ``cover_irq_at_mem_exception`` 9 and 7
+times, once for each kind of exception found in execute that the program
+sweeps.
 The other 35 points from ``cover_bfly4_after_cmac`` to
 ``cover_paired_bank_end`` were all hit in one ``make coverage`` run of the
 twelve tests ``top_mac_fft4``, ``top_mac_fft4_sizes``,

@@ -88,9 +88,14 @@ bind mbp_ctl mbp_ctl_trace u_ctl_trace (
 );
 
 bind mbp_ctl mbp_ctl_cover u_ctl_cover (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .waiting_i  (job.wfi_wait),
-    .job_start_i(job.start),
-    .irq_due_i  (irq_due)
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .waiting_i      (job.wfi_wait),
+    .job_start_i    (job.start),
+    .irq_due_i      (irq_due),
+    .mem_valid_i    (mem_valid_q),
+    .mem_exception_i(mem_exception_q),
+    .mem_trap_i     (mem_trap),
+    .regbus_req_i   (regbus.req),
+    .irq_take_i     (irq_take)
 );
