@@ -65,6 +65,6 @@ found by a test, a probe or by reading the design, each with its reason.
    * - The twiddle ROM holds entries that no operation reads
      - The ROM gives W(k) for every k up to 767, as the specification states, but above 511 only the multiples of 3 are read (W(3k) of BFLY4), so 170 entries are never read. They cost area and show as 170 unhit lines in ``make coverage``, which still meets its gate with 96.1%
    * - Interrupt sweeps around precise traps stop a few cycles after the trap
-     - ``top_irq_trap`` places the external interrupt from 4 cycles before to 3 after the execute cycle of each kind of precise trap, and ``top_irq_trap_alu`` the ALU fault interrupt from 4 before to 4 after. Every source that a program can time reaches the controller within 5 cycles of the instruction that raises it, so an arrival in the last cycles of a divide, and the MAC fault interrupt, are not swept. The model does not raise ALU_FAULT in ``EVT_IRQ_STATUS``, so the ALU sweep loads ``VSEQ_STATUS`` instead of the interrupt status
+     - ``top_irq_trap`` places the external interrupt from 4 cycles before to 3 after the execute cycle of each kind of precise trap, and ``top_irq_trap_alu`` the ALU fault interrupt from 4 before to 4 after, and from 30 to 37 cycles after a divide enters execute. The external sources that a program can time reach the controller at most 4 cycles after the instruction that raises them, so the external interrupt is not swept into the handler's first cycles, and the MAC fault interrupt is not swept at all. The model does not raise ALU_FAULT in ``EVT_IRQ_STATUS``, so the ALU sweep loads ``VSEQ_STATUS`` instead of the interrupt status
    * - A dropped push meets the external interrupt only from its memory stage
      - An interrupt taken from 3 cycles before to the execute cycle of a push in the fault cycle delays the push past that cycle, so it then traps on the faulted check in execute instead of being dropped. ``top_irq_trap_alu`` covers both outcomes, but the drop itself meets the external interrupt only in its memory stage and the two cycles after

@@ -65,14 +65,17 @@ def read_commits(path):
     return commits
 
 
+def is_divide(insn):
+    return insn & 0x7F == 0x33 and insn >> 25 == 0x01 and (insn >> 12) & 7 >= 4
+
+
 def first_execute(address, events, commits, after):
     """First cycle from after on in which the instruction at address is in execute."""
     cycles = [cycle for cycle, _, pc in events if pc == address and cycle >= after]
     for pc, insn, writeback in commits:
         if pc != address:
             continue
-        divide = insn & 0x7F == 0x33 and insn >> 25 == 0x01 and (insn >> 12) & 7 >= 4
-        cycle = writeback - EXECUTE_TO_WRITEBACK - (DIVIDE_CYCLES - 1 if divide else 0)
+        cycle = writeback - EXECUTE_TO_WRITEBACK - (DIVIDE_CYCLES - 1 if is_divide(insn) else 0)
         if cycle >= after:
             cycles.append(cycle)
     return min(cycles) if cycles else None
@@ -85,6 +88,7 @@ def offsets(labels, events, commits, rises_by_cause):
     offset is counted in instructions, one a cycle, from the interrupted one.
     """
     taken = {cycle: pc for cycle, kind, pc in events if kind == "interrupt"}
+    divides = {pc for pc, insn, _ in commits if is_divide(insn)}
     found = {}
     previous = 0
     for (kind, gap), address in sorted(labels.items(), key=lambda item: item[1]):
@@ -95,7 +99,8 @@ def offsets(labels, events, commits, rises_by_cause):
         if source not in SOURCES:
             raise ValueError(f"{kind} gap {gap}: the label names no source ({', '.join(SOURCES)})")
         rises = rises_by_cause.get(SOURCES[source], [])
-        near = [cycle for cycle in rises if previous <= cycle <= execute + NEAR]
+        horizon = execute + NEAR + (DIVIDE_CYCLES if address in divides else 0)
+        near = [cycle for cycle in rises if previous <= cycle <= horizon]
         if not near:
             raise ValueError(f"{kind} gap {gap}: no interrupt arrives near cycle {execute}")
         arrival = near[-1]
@@ -115,17 +120,17 @@ def main():
     parser.add_argument("--elf", required=True, help="linked program")
     parser.add_argument("--work", required=True, help="folder for the model's event and interrupt files")
     parser.add_argument("--window", action="append", required=True,
-                        help="SOURCE=FIRST,LAST offsets that every kind swept by that source must cover")
+                        help="SOURCE=FIRST,LAST or KIND=FIRST,LAST offsets that every kind of that source, or that kind, must cover")
     parser.add_argument("model", nargs=argparse.REMAINDER, help="-- then the run_top.py options")
     args = parser.parse_args()
     extra = args.model[1:] if args.model[:1] == ["--"] else args.model
     windows = {}
     for window in args.window:
-        source, _, bounds = window.partition("=")
-        if source not in SOURCES:
-            parser.error(f"--window {window}: unknown source {source}")
+        name, _, bounds = window.partition("=")
+        if name.split("_", 1)[0] not in SOURCES:
+            parser.error(f"--window {window}: unknown source in {name}")
         first, last = (int(value) for value in bounds.split(","))
-        windows[source] = set(range(first, last + 1))
+        windows[name] = set(range(first, last + 1))
 
     events_path = os.path.join(args.work, "irq_trap.events")
     rises_path = os.path.join(args.work, "irq_trap.rises")
@@ -157,7 +162,7 @@ def main():
         kinds.setdefault(kind, set()).add(offset)
     pairs = 0
     for kind in sorted(kinds):
-        wanted = windows.get(kind.split("_", 1)[0])
+        wanted = windows.get(kind, windows.get(kind.split("_", 1)[0]))
         if wanted is None:
             print(f"check_top_irq_trap: no window for {kind}", file=sys.stderr)
             status = max(status, 2)

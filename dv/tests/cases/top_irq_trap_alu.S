@@ -6,6 +6,7 @@
 
         .equ    LOAD_LIST,      0x00001000
         .equ    FAULT_LENGTH,   4
+        .equ    HOLD_LENGTH,    136
 
 # ============================================================================
 # Sweeps
@@ -30,6 +31,21 @@ irq_trap_alu_\kind\()_\gap:
         .irp    gap, 0, 1, 2, 3, 4, 5, 6, 7, 8
         FAULT_ARRIVAL \kind, \gap, \traps
         .endr
+        .endm
+
+# A THR of HOLD_LENGTH samples on bank 1 holds the faulting THR back, so
+# that the fault comes 30 to 37 cycles after the divide enters execute. The
+# descriptors of banks 1 and 0 are in t0 and t1, the length in t2.
+        .macro  LATE_ARRIVAL gap
+        .insn r 0x0b, 1, CFG_A0, x0, t0, x0
+        .word   (OP_THR << 25) | (11 << 20) | (7 << 15) | 0x0b
+        .insn r 0x0b, 1, CFG_A0, x0, t1, x0
+        VALU    OP_THR, LM_ONE
+        FILL    \gap
+irq_trap_alu_divide_end_\gap:
+        UNDER_divide
+        FILL    AFTER
+        .set    INTERRUPTS, INTERRUPTS + 1
         .endm
 
 # The configuration write 4 instructions after the THR is in execute in the
@@ -120,6 +136,14 @@ main:
 # Beside an accepted load of the fault status and an accepted store
         FAULT_SWEEP load_fault_status, 0
         FAULT_SWEEP store_accepted, 0
+
+# Across the last cycles of a divide
+        li      t0, DESC0(0, 1, LINEAR, 1)
+        li      t1, DESC0(0, 0, LINEAR, 1)
+        li      t2, HOLD_LENGTH
+        .irp    gap, 0, 1, 2, 3, 4, 5, 6, 7
+        LATE_ARRIVAL \gap
+        .endr
         CHECK_LOG
 
 # External interrupt across a dropped push
@@ -165,4 +189,4 @@ handler:
 scratch:
         .space  4
 trap_log:
-        .space  12 * 4 * 9 * 16
+        .space  12 * 320
