@@ -45,6 +45,7 @@ rtl/cmac/mbp_cmac_search.sv
 rtl/cmac/mbp_cmac_dump.sv
 rtl/cmac/mbp_cmac_fifo.sv
 rtl/cmac/mbp_cmac_twiddle.sv
+rtl/cmac/mbp_cmac_twiddle_triple.sv
 rtl/mem/mbp_mem.sv
 rtl/mem/mbp_mem_agen.sv
 rtl/mem/mbp_mem_bank.sv

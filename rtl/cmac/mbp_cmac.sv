@@ -70,19 +70,18 @@ module mbp_cmac
   if (HAS_BUTTERFLY) begin : g_twiddle
     localparam int unsigned LOOKUP_DEPTH = BANK_READ_LATENCY + 1;
 
-    logic [ BFLY_PER_STEP-1:0][TWIDDLE_AW-1:0] index_next;
-    logic [     BFLY4_K_W-1:0]                 quad_number;
-    logic [     BFLY4_K_W-1:0]                 quad_reversed;
-    logic [     BFLY4_K_W-1:0]                 quad_keep;
-    logic                                      quad_k_valid_q;
-    logic [     BFLY4_K_W-1:0]                 quad_k_q;
-    logic [    TWIDDLE_AW-1:0]                 quad_double;
-    logic [TWIDDLE_ROM_AW-1:0]                 quad_triple;
-    logic [  LOOKUP_DEPTH-1:0]                 index_valid_q;
-    logic [  LOOKUP_DEPTH-1:0]                 quad_valid_q;
-    logic [ BFLY_PER_STEP-1:0][TWIDDLE_AW-1:0] index_q        [LOOKUP_DEPTH];
-    logic [TWIDDLE_ROM_AW-1:0]                 third_q        [LOOKUP_DEPTH];
-    logic [ TWIDDLE_READS-1:0][  SAMPLE_W-1:0] rom_word;
+    logic [BFLY_PER_STEP-1:0][TWIDDLE_AW-1:0] index_next;
+    logic [    BFLY4_K_W-1:0]                 quad_number;
+    logic [    BFLY4_K_W-1:0]                 quad_reversed;
+    logic [    BFLY4_K_W-1:0]                 quad_keep;
+    logic                                     quad_k_valid_q;
+    logic [    BFLY4_K_W-1:0]                 quad_k_q;
+    logic [   TWIDDLE_AW-1:0]                 quad_double;
+    logic [ LOOKUP_DEPTH-1:0]                 index_valid_q;
+    logic [ LOOKUP_DEPTH-1:0]                 quad_valid_q;
+    logic [BFLY_PER_STEP-1:0][TWIDDLE_AW-1:0] index_q        [LOOKUP_DEPTH];
+    logic [    BFLY4_K_W-1:0]                 third_q        [LOOKUP_DEPTH];
+    logic [TWIDDLE_READS-1:0][  SAMPLE_W-1:0] rom_word;
 
     // k = rev_s(n mod 2^s) x 2^(9-s) keeps the top s bits of the 9-bit reversal
     always_comb begin
@@ -100,7 +99,8 @@ module mbp_cmac
 
     // Radix-4 k = rev_s((n0 + g) mod 2^s) x 2^(8-s) on 8 bits. The step's
     // own butterfly g is formed a cycle later than a radix-2 step's lanes, so
-    // k enters the lookup one cycle late, and 2k and 3k are formed there.
+    // k enters the lookup one cycle late. The third read looks up W(3k) by k
+    // in a table of its own, so only 2k is formed.
     always_comb begin
       quad_number = step_i.bfly_base[BFLY4_K_W-1:0] + step_i.index[BFLY4_K_W-1:0];
       for (int unsigned i = 0; i < BFLY4_K_W; i++) begin
@@ -115,7 +115,6 @@ module mbp_cmac
     end
 
     assign quad_double = {quad_k_q, 1'b0};
-    assign quad_triple = TWIDDLE_ROM_AW'(quad_k_q) + TWIDDLE_ROM_AW'(quad_double);
 
     always_ff @(posedge clk_i) begin
       if (!rst_ni) begin
@@ -139,28 +138,24 @@ module mbp_cmac
       end else begin
         index_q[0] <= index_next;
       end
-      third_q[0] <= quad_triple;
+      third_q[0] <= quad_k_q;
       for (int unsigned i = 1; i < LOOKUP_DEPTH; i++) begin
         index_q[i] <= index_q[i-1];
         third_q[i] <= third_q[i-1];
       end
     end
 
-    for (genvar r = 0; r < TWIDDLE_READS; r++) begin : g_rom
-      logic [TWIDDLE_ROM_AW-1:0] rom_index;
-
-      // The first two reads stay below 512, so their upper ROM entries fold away
-      if (r < BFLY_PER_STEP) begin : g_low
-        assign rom_index = TWIDDLE_ROM_AW'(index_q[LOOKUP_DEPTH-1][r]);
-      end else begin : g_high
-        assign rom_index = third_q[LOOKUP_DEPTH-1];
-      end
-
+    for (genvar r = 0; r < BFLY_PER_STEP; r++) begin : g_rom
       mbp_cmac_twiddle u_rom (
-          .index_i  (rom_index),
+          .index_i  (index_q[LOOKUP_DEPTH-1][r]),
           .twiddle_o(rom_word[r])
       );
     end
+
+    mbp_cmac_twiddle_triple u_rom_triple (
+        .index_i  (third_q[LOOKUP_DEPTH-1]),
+        .twiddle_o(rom_word[TWIDDLE_READS-1])
+    );
 
     assign twiddle_o         = rom_word;
     assign twiddle_load      = index_valid_q[LOOKUP_DEPTH-1];

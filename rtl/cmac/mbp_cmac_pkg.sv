@@ -19,7 +19,6 @@ package mbp_cmac_pkg;
 
   // Radix-4 butterflies: W(k), W(2k) and W(3k) of one butterfly per cycle,
   // k below 256, and one quarter scaling on top of the Q15 twiddles
-  localparam int unsigned TWIDDLE_ROM_AW = 10;
   localparam int unsigned TWIDDLE_READS = 3;
   localparam int unsigned BFLY4_K_W = 8;
   localparam int unsigned BFLY4_SHIFT = RESULT_SHIFT + 1;

@@ -8,6 +8,7 @@ rtl/if/mbp_bank_if.sv
 rtl/if/mbp_code_if.sv
 rtl/vlsu/mbp_vlsu.sv
 rtl/cmac/mbp_cmac_twiddle.sv
+rtl/cmac/mbp_cmac_twiddle_triple.sv
 rtl/cmac/mbp_cmac_lane.sv
 rtl/cmac/mbp_cmac_search.sv
 rtl/cmac/mbp_cmac_dump.sv
