@@ -5,13 +5,17 @@
 import math
 import os
 import random
+import re
+import subprocess
 import sys
+import tempfile
 import unittest
 from fractions import Fraction
 
 import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+CMAC_RTL = os.path.join(HERE, "..", "..", "..", "rtl", "cmac")
 sys.path.insert(0, os.path.dirname(HERE))
 
 from mbp_model import calu, cmac, xbar  # noqa: E402
@@ -46,6 +50,20 @@ def rom(k, conj=False):
     """W(k) by the rule of the specification, written here again."""
     w = (clip16(round(32768 * math.cos(2 * math.pi * k / 1024))), clip16(round(-32768 * math.sin(2 * math.pi * k / 1024))))
     return (w[0], -w[1]) if conj else w
+
+
+def read_rom_table(path):
+    """Case arms of a generated twiddle table as {index: word}; each index once."""
+    table = {}
+    with open(path, encoding="ascii") as source:
+        for line in source:
+            arm = re.match(r"\s*\w+'\((\d+)\): twiddle_o = 32'h([0-9a-f]{8});$", line)
+            if arm:
+                index = int(arm.group(1))
+                if index in table:
+                    raise ValueError(f"{path}: index {index} twice")
+                table[index] = int(arm.group(2), 16)
+    return table
 
 
 def reference_butterfly4(x, k, conj=False):
@@ -96,6 +114,27 @@ class Arithmetic(unittest.TestCase):
         self.assertEqual(cmac.twiddle(512), (-32768, 0))
         self.assertEqual(cmac.twiddle(768 - 1), rom(767))
         self.assertEqual(cmac.twiddle(640, conj=True), (-23170, -23170))
+
+    def test_rtl_tables_follow_the_rule(self):
+        direct = read_rom_table(os.path.join(CMAC_RTL, "mbp_cmac_twiddle.sv"))
+        triple = read_rom_table(os.path.join(CMAC_RTL, "mbp_cmac_twiddle_triple.sv"))
+        self.assertEqual(sorted(direct), list(range(512)))
+        self.assertEqual(sorted(triple), list(range(256)))
+        for k, value in direct.items():
+            self.assertEqual(value, word(*rom(k)), f"W({k})")
+        for k, value in triple.items():
+            self.assertEqual(value, word(*rom(3 * k)), f"W(3 x {k})")
+
+    def test_rtl_tables_are_generated(self):
+        with tempfile.TemporaryDirectory() as folder:
+            subprocess.run(
+                [sys.executable, os.path.join(CMAC_RTL, "gen_twiddle_rom.py"), "--out-dir", folder], check=True
+            )
+            for name in ("mbp_cmac_twiddle.sv", "mbp_cmac_twiddle_triple.sv"):
+                with open(os.path.join(folder, name), encoding="ascii") as fresh, open(
+                    os.path.join(CMAC_RTL, name), encoding="ascii"
+                ) as committed:
+                    self.assertEqual(fresh.read(), committed.read(), name)
 
     def test_twiddle_index(self):
         self.assertEqual(cmac.twiddle_index4(0, 0, 7), 0)
