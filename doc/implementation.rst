@@ -901,6 +901,14 @@ failed timing in ``make synth`` and were changed as follows.
   with separate upper adders, and the lanes register their operand selects
   a stage early.
 
+The twiddles come from two constant tables written by
+``rtl/cmac/gen_twiddle_rom.py``. The table of W(k) for k below 512 is
+instantiated twice and serves the radix-2 reads and the BFLY4 reads of W(k)
+and W(2k). The table of W(3k) holds 256 entries indexed by k and serves the
+third BFLY4 read, so the lookup carries k and forms no 3k. An earlier single
+table of W(k) up to 767, read at index 3k, held 170 entries that no
+operation reads.
+
 The radix-4 work was synthesized and laid out again on the merged RTL of
 commit ``c171120``, whose RTL is that of the block with BFLY4. The table
 below gives ``make synth`` and ``make synth SYNTH_BUILD=min`` beside the
@@ -990,6 +998,46 @@ sequencer and the load path and the datapath.
      - +30.2
      - 0, 0, 0
      - pass (exit 0)
+
+The split of the twiddle ROM into the two tables was synthesized on commit
+``2393a80`` by ``make synth`` and ``make synth SYNTH_BUILD=min``, and
+``mbp_cmac`` was laid out by ``make pnr`` and checked by ``make lec``. The
+table below gives these figures beside those of the single table, whose
+synthesis was run on commit ``90e27a6`` and whose layout is that of
+``c171120`` above. Both commits hold the same RTL as ``c171120``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure
+     - Two tables (``2393a80``)
+     - One table (``90e27a6``)
+   * - ``mbp_cmac`` cells and registers, default build
+     - 31,246 and 3,506
+     - 32,187 and 3,514
+   * - ``mbp_cmac`` area and worst slack, default build
+     - 4,209.3 um2, +165.9 ps
+     - 4,299.5 um2, +130.9 ps
+   * - ``mbp_cmac`` cells, area and worst slack, minimal build
+     - 23,765, 3,280.4 um2, +106.1 ps
+     - 23,765, 3,280.4 um2, +106.1 ps
+   * - Worst slack, default build
+     - -98.1 ps (``mbp_dfe``, 474 failing endpoints)
+     - +119.1 ps (``mbp_ctl``)
+   * - ``mbp_cmac`` layout instances, setup and hold slack
+     - 36,501, +92.3 ps, +16.2 ps
+     - 37,416, +40.6 ps, +18.2 ps
+   * - ``mbp_cmac`` layout checks and equivalence
+     - pass, pass (exit 0)
+     - pass, pass (exit 0)
+
+The minimal build has no butterflies, and its netlist is the same file
+before and after the split. In the default build the output FIFO of front
+end channel 0 now misses the clock by 98.1 ps from its count to its write
+pointer, through nets of 92 to 100 loads that synthesis left unbuffered.
+The front end's RTL did not change, and a second run on the same commit gave
+the same netlist figures. This miss is listed in the known issues.
 
 Misses
 ======

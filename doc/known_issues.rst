@@ -62,5 +62,5 @@ found by a test, a probe or by reading the design, each with its reason.
      - ``make synth SYNTH_BUILD=min`` on commit ``c171120`` gives -73.6 ps (9 failing endpoints) from the controller's register-bus request to ``mtval`` of the memory stage, a path that met with +159.4 ps in the release run. The controller changed only in its operation decode, and this path has moved by more than 200 ps between runs of other RTL. No fix was tried yet. The default build meets with +119.1 ps
    * - The whole block with BFLY4 was not laid out
      - The six units that the radix-4 work changed or that hold a changed module (``mbp_mac_cluster``, ``mbp_cmac``, ``mbp_mem``, ``mbp_xbar``, ``mbp_alu_cluster`` and ``mbp_ctl``) were laid out and proved equal on the merged RTL. The whole-block layout was run only on the release RTL
-   * - The twiddle ROM holds entries that no operation reads
-     - The ROM gives W(k) for every k up to 767, as the specification states, but above 511 only the multiples of 3 are read (W(3k) of BFLY4), so 170 entries are never read. They cost area and show as 170 unhit lines in ``make coverage``, which still meets its gate with 96.1%
+   * - The default build misses the clock in the front end after the twiddle ROM split
+     - ``make synth`` on commit ``2393a80`` gives -98.1 ps (474 failing endpoints) from the count to the write pointer of channel 0's output FIFO, through nets of 92 to 100 loads without buffers. The front end's RTL did not change, the commit before gave +221.7 ps in the front end, and a second run gave the same netlist. No fix was tried. The front end's own layout was not run again, and it should not change, because ``make pnr`` synthesizes the unit alone from its unchanged RTL
