@@ -298,7 +298,15 @@ clean clone of commit ``1a6e08d`` passed 259 seeds and hit all 67 cover
 points, with 96.1% of lines (4,326 of 4,503) and 96.1% of branches (4,858
 of 5,054). Most of the drop is the twiddle ROM, whose entries 512 to 767
 that are not multiples of 3 are never read (170 lines), because BFLY4
-reads index 3k there and BFLY never reads past 511.
+reads index 3k there and BFLY never reads past 511. The ROM has since been
+split into a table of W(k) for k below 512 and a table of W(3k) indexed by
+k, which hold no such entries. On the RTL of that split (commit
+``2393a80``), ``make coverage TESTS="mac_datapath top_mac_fft
+top_mac_bfly4_edge"`` hit every entry of both tables. Only their default
+arms stayed unhit (``mbp_cmac_twiddle.sv`` 528 and
+``mbp_cmac_twiddle_triple.sv`` 272), because each table fills every value
+of its index. The whole of ``make coverage`` was not run again after the
+split.
 
 The following table gives the figures per unit after the exclusions, from
 the release run.
