@@ -1004,7 +1004,7 @@ The split of the twiddle ROM into the two tables was synthesized on commit
 ``mbp_cmac`` was laid out by ``make pnr`` and checked by ``make lec``. The
 table below gives these figures beside those of the single table, whose
 synthesis was run on commit ``90e27a6`` and whose layout is that of
-``c171120`` above. Both commits hold the same RTL as ``c171120``.
+``c171120`` above. Commit ``90e27a6`` holds the same RTL as ``c171120``.
 
 .. list-table::
    :header-rows: 1
