@@ -582,8 +582,11 @@ module mbp_ctl
     end
   end
 
-  // A divide in EX is never interrupted, so it completes first
-  assign irq_take = ex_valid_q && irq_due && !ex_decoded_q.is_div && !mem_trap;
+  // A divide in EX is never interrupted, so it completes first. The trap in
+  // MEM is left out because it flushes EX, and the MEM trap registers are read
+  // only with mem_valid_q. That keeps the register bus error off those
+  // registers.
+  assign irq_take = ex_valid_q && irq_due && !ex_decoded_q.is_div;
 
   // Hold, redirect and WFI concern divides, vector instructions, jumps, MRET
   // and WFI, which never raise the load, store, ECALL or EBREAK traps. They
