@@ -185,32 +185,48 @@ module mbp_vseq
   // ==========================================================================
   // Start rule
   // ==========================================================================
-  logic [NUM_BANKS-1:0][COUNT_W-1:0] bank_count;
-  logic [  COUNT_W-1:0]              store_count;
-  logic                              read_busy;
-  logic                              sched_active;
-  logic                              op_ready;
-  logic                              op_start;
-  logic                              cfg_fault;
-  logic [NUM_BANKS-1:0]              bank_read_free;
-  logic [NUM_BANKS-1:0]              bank_store_free;
-  logic                              bfly4_tail;
-  logic [  EARLY_W-1:0]              bfly4_late;
+  logic   [NUM_BANKS-1:0][COUNT_W-1:0] bank_count;
+  logic   [  COUNT_W-1:0]              store_count;
+  logic                                read_busy;
+  logic                                sched_active;
+  logic                                op_ready;
+  logic                                op_start;
+  logic                                cfg_fault;
+  logic   [NUM_BANKS-1:0]              bank_read_free;
+  vinfo_t                              info_choice    [2];
+  logic   [          1:0]              ready_choice;
+  logic                                bfly4_tail;
+  logic   [  EARLY_W-1:0]              bfly4_late;
 
   // Each bank is compared first and the configured banks then pick a result
   always_comb begin
     for (int unsigned b = 0; b < NUM_BANKS; b++) begin
-      bank_read_free[b]  = (bank_count[b] <= COUNT_W'(1));
-      bank_store_free[b] = (bank_count[b] <= head_info.first_store);
+      bank_read_free[b] = (bank_count[b] <= COUNT_W'(1));
     end
   end
 
-  assign op_ready = head_valid && !head_info.is_cfg && !sched_active && !read_busy &&
-                    ((bank_a_hot_q & bank_read_free) != '0) &&
-                    (!head_info.use_b || ((bank_b_hot_q & bank_read_free) != '0)) &&
-                    (!head_info.use_s || ((bank_s_hot_q & bank_store_free) != '0)) &&
-                    (store_count <= head_info.first_store) &&
-                    (!bfly4_tail || head_info.bfly4) && ((bfly4_late & head_info.retire_early) == '0);
+  // Both registered heads are checked, and popped_q picks the answer last,
+  // so the pick stays off the bank comparisons
+  assign info_choice[0] = stay_info_q;
+  assign info_choice[1] = next_info_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < 2; c++) begin
+      logic [NUM_BANKS-1:0] bank_store_free;
+      for (int unsigned b = 0; b < NUM_BANKS; b++) begin
+        bank_store_free[b] = (bank_count[b] <= info_choice[c].first_store);
+      end
+      ready_choice[c] = !info_choice[c].is_cfg &&
+          (!info_choice[c].use_b || ((bank_b_hot_q & bank_read_free) != '0)) &&
+          (!info_choice[c].use_s || ((bank_s_hot_q & bank_store_free) != '0)) &&
+          (store_count <= info_choice[c].first_store) &&
+          (!bfly4_tail || info_choice[c].bfly4) &&
+          ((bfly4_late & info_choice[c].retire_early) == '0);
+    end
+  end
+
+  assign op_ready = head_valid && !sched_active && !read_busy &&
+                    ((bank_a_hot_q & bank_read_free) != '0) && ready_choice[popped_q];
 
   // Nothing starts in a cycle that reports a refused step
   assign op_start = op_ready && !refused_i && !faulted;
