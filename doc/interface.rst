@@ -596,6 +596,15 @@ only in the VMAC page. The table below lists the registers.
      - 0
      - Bits 3:0 FIFO level (RO), bit 8 overflow (W1C)
 
+``VSEQ_STATUS.BUSY`` is 1 while an operation is queued, or started and not
+yet retired. A read in cycle m sees an entry pushed at the end of cycle m-1
+or earlier, and an operation up to and including its retire cycle. After a
+fault in cycle F (section `Faults`_), the queued entries and every operation
+that the fault keeps from retiring count up to F, including an operation
+whose configuration error is the fault. An operation that retires in F+1
+counts up to F+1. BUSY therefore reads 1 in F+1 only when an operation
+retires in F+1, and 0 from F+2 until a push is taken after the clear.
+
 CGEN page
 ---------
 
@@ -1815,8 +1824,7 @@ retires only when s + L + 11 is at or before F+1. An operation held at
 start by rule 5 of `Queue and start`_ has not started, so a fault empties it
 with the queue.
 
-``VSEQ_CTRL.CLEAR`` clears the fault. ``VSEQ_STATUS.BUSY`` means an
-operation is queued, or started and not yet retired.
+``VSEQ_CTRL.CLEAR`` clears the fault.
 
 Step details
 ------------
