@@ -235,6 +235,7 @@ class AluCluster(ClusterPort):
         self.faults = []
         self.finished_upto = 0
         self.retires = []
+        self.status_reads = set()
         self.config_cache = (0, 0, [0] * self.CFG_COUNT)
 
     # ------------------------------------------------------------------------
@@ -780,12 +781,23 @@ class AluCluster(ClusterPort):
         return count & MASK32
 
     def busy(self, cycle):
+        """BUSY seen by a read in cycle.
+
+        Queued entries and every operation that a fault in F keeps from
+        retiring, the configuration error included, leave at the end of F.
+        An operation that still retires in F + 1 stays busy up to it.
+        """
         for operation in self.operations:
             if operation.entry.cycle >= cycle or operation.dropped_at is not None and operation.dropped_at < cycle:
                 continue
-            end = operation.start if operation.is_config or operation.retire is None else operation.retire
-            if operation.cut is not None:
-                end = min(end, operation.cut)
+            if operation.is_config:
+                end = operation.start
+            elif operation.cut is None:
+                end = operation.retire
+            elif operation.retire is None or operation.retire > operation.cut + 1:
+                end = operation.cut
+            else:
+                end = operation.retire
             if cycle <= end:
                 return True
         return False
@@ -813,6 +825,7 @@ class VseqRegisters(RegisterDevice):
         cluster = self.cluster
         cluster.resolve(cycle)
         if offset == VSEQ_STATUS:
+            cluster.status_reads.add(cycle)
             fault = cluster.fault_at(cycle)
             value = int(cluster.busy(cycle)) << 1
             value |= min(cluster.level(cycle), 7) << 8

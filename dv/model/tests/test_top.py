@@ -371,6 +371,53 @@ class DataTest(unittest.TestCase):
         self.assertTrue(bench.cluster.faulted(102))
         self.assertEqual(bench.cluster.fault_at(102)["cause"], 2)
 
+    def status(self, cluster, cycle):
+        return cluster.busy(cycle), cluster.level(cycle), cluster.faulted(cycle)
+
+    def test_busy_falls_with_a_refused_step(self):
+        bench = Bench(owned=(1, 2, 3))
+        bench.config(90, 0, desc0(0, 0))
+        bench.config(91, 4, desc0(0, 2))
+        bench.op(100, calu.OP_THR, calu.LOAD_ONE, 64)
+        bench.op(101, calu.OP_THR, calu.LOAD_ONE, 64)
+        bench.op(102, calu.OP_THR, calu.LOAD_ONE, 64)
+        cluster = bench.cluster
+        self.assertEqual(self.status(cluster, 104), (True, 2, False))
+        self.assertEqual(self.status(cluster, 105), (False, 0, True))
+
+    def test_busy_falls_with_a_configuration_error(self):
+        bench = Bench()
+        bench.config(90, 0, desc0(0, 1))
+        bench.config(91, 4, desc0(0, 1))
+        bench.op(100, calu.OP_THR, calu.LOAD_ONE, 8)
+        bench.op(101, calu.OP_THR, calu.LOAD_ONE, 8)
+        cluster = bench.cluster
+        self.assertEqual(self.status(cluster, 101), (True, 1, False))
+        self.assertEqual(self.status(cluster, 102), (False, 0, True))
+
+    def test_busy_of_an_operation_that_retires_after_the_fault(self):
+        bench = Bench()
+        bench.config(90, 0, desc0(0, 0))
+        bench.config(91, 4, desc0(0, 2))
+        first = bench.op(100, calu.OP_THR, calu.LOAD_ONE, 4)
+        bench.config(106, 4, desc0(0, 0))
+        bench.op(107, calu.OP_THR, calu.LOAD_ONE, 4)
+        cluster = bench.cluster
+        self.assertEqual(cluster.fault_at(109)["cut"], 108)
+        self.assertEqual(self.status(cluster, 109), (True, 0, True))
+        self.assertEqual(self.status(cluster, 110), (False, 0, True))
+        bench.finish()
+        self.assertEqual(cluster.retires, [(109, first.entry.pc)])
+
+    def test_busy_of_a_faulting_operation_that_retires_first(self):
+        bench = Bench(owned=(0, 1, 2))
+        bench.config(90, 0, desc0(0, 0))
+        bench.config(91, 4, desc0(0, 6))
+        bench.op(100, calu.OP_THR, calu.LOAD_ONE, 8)
+        cluster = bench.cluster
+        self.assertEqual(self.status(cluster, 110), (True, 0, False))
+        self.assertEqual(self.status(cluster, 111), (False, 0, True))
+
 
 # ============================================================================
 # DMA
