@@ -13,7 +13,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from mbp_model import dfe, evt, iss, xbar  # noqa: E402
+from mbp_model import cmac, dfe, evt, iss, xbar  # noqa: E402
 from mbp_model.cgen import CgenRegisters, CodeGenerator, ModelOrderError  # noqa: E402
 from mbp_model.ctl_timing import Commit, Controller, ModelError  # noqa: E402
 from mbp_model.dma import AxiLog, Dma, DmaModelError, SystemMemory, read_rows, ROW_BYTES  # noqa: E402
@@ -21,7 +21,7 @@ from mbp_model.glb import Global  # noqa: E402
 from mbp_model.mbx import Mailbox  # noqa: E402
 from mbp_model.scenario import Scenario, number  # noqa: E402
 from mbp_model.vmac import MacCluster, VmacRegisters  # noqa: E402
-from mbp_model.vseq import ENTER_DELAY, AluCluster, UnsupportedError, VseqRegisters  # noqa: E402
+from mbp_model.vseq import CAUSE_REFUSED, ENTER_DELAY, AluCluster, UnsupportedError, VseqRegisters  # noqa: E402
 
 MASK128 = (1 << 128) - 1
 ABORT_CUT = -1
@@ -835,6 +835,43 @@ def handover_counts(model):
     return counts
 
 
+# Cycles around a fault cycle F that a status window must read, and the
+# cycles a push dropped in F leaves out (its own trap takes them)
+BUSY_WINDOW = range(-2, 4)
+BUSY_WINDOW_DROPPED = (-2, -1, 0, 5, 6)
+
+
+def busy_window_counts(model):
+    """Faults whose VSEQ_STATUS was read in every cycle around F, by cluster, cause and entries dropped."""
+    counts = {}
+    for name, cluster in (("alu", model.alu), ("mac", model.mac)):
+        for kind in ("refused", "config"):
+            for queued in ("0", "1", "several"):
+                counts[f"busy_window_{name}_{kind}_{queued}"] = 0
+        counts[f"busy_window_{name}_dropped_push"] = 0
+        for fault in cluster.faults:
+            cut = fault["cut"]
+            operations = [item for item in cluster.operations if not item.is_config]
+            dropped_push = any(item.entry.cycle == cut and item.dropped_at == cut for item in cluster.operations)
+            queued = sum(1 for item in operations if item.dropped_at == cut and item.entry.cycle < cut)
+            window = BUSY_WINDOW_DROPPED if dropped_push else BUSY_WINDOW
+            if not all(cut + offset in cluster.status_reads for offset in window):
+                continue
+            if dropped_push:
+                counts[f"busy_window_{name}_dropped_push"] += 1
+                continue
+            kind = "refused" if fault["cause"] == CAUSE_REFUSED else "config"
+            counts[f"busy_window_{name}_{kind}_{queued if queued < 2 else 'several'}"] += 1
+            faulting = [item for item in operations if item.faulting and item.cut == cut]
+            if any(item.retire is not None and item.retire <= cut for item in faulting):
+                counts[f"busy_window_{name}_retired_first"] = counts.get(f"busy_window_{name}_retired_first", 0) + 1
+            if any(item.retire == cut + 1 and item.dropped_at is None for item in operations):
+                counts[f"busy_window_{name}_retire_next"] = counts.get(f"busy_window_{name}_retire_next", 0) + 1
+            if name == "mac" and any(item.op == cmac.OP_BFLY4 for item in faulting):
+                counts[f"busy_window_mac_bfly4_{kind}"] = counts.get(f"busy_window_mac_bfly4_{kind}", 0) + 1
+    return counts
+
+
 def check_expectations(model, expectations, limits=()):
     """Cases that the run must contain, counted in the model."""
     starts = model.events.starts
@@ -865,6 +902,7 @@ def check_expectations(model, expectations, limits=()):
                                if first > 0 and any(cycle == last + 1 for cycle, _ in channel.accepted)),
     }
     counts.update(handover_counts(model))
+    counts.update(busy_window_counts(model))
     stored = {}
     stored_cycles = set()
     for channel in model.front_end.channels:
