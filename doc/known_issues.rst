@@ -54,8 +54,8 @@ found by a test, a probe or by reading the design, each with its reason.
      - In ``top_own_collide`` the host's commands that meet the controller's RELEASE also find the bank free, so their SLVERR has a second cause. Only those that meet the controller's CLAIM are refused by the in-flight rule alone
    * - Retires can overtake an operation that stores
      - An operation without stores (SEARCH, or CMAC and MAG2 without dumps) can retire before an earlier operation that stores, because it retires at its last accumulator update. A CMAC or MAG2 of one step right behind a CMUL, COPY or BFLY of one step retires one cycle before it, and right behind a CMAC or MAG2 whose last step completes a dump period three cycles before it (a SEARCH two), so ``VSEQ_RETIRED`` can count the younger operation first. The retire log of ``top_mac_random_2`` holds two such pairs, and the model predicts both. ``top_mac_overtake`` runs each of these pairs, and SEARCH behind element stores, and hands the store bank to the DMA by one TRANSFER made 5 cycles after the retire that a ``VSEQ_RETIRED`` poll waits for, which is the earliest a poll allows, once when the count first moves and once when it counts the younger operation. The DMA saves the rows at once. ``top_mac_overtake_bfly4`` does the same behind a BFLY4 of 2 butterflies, which start rule 5 holds CMAC, MAG2 and SEARCH behind until they retire in its cycle. Every saved row equals the model's result and no store is refused. The DMA reads the bank only after its descriptor fetch, so these two tests show only that the overtaken stores land before the ownership change. ``top_mac_overtake_alu`` hands the bank to the ALU cluster at the same cycles behind every one of these pairs, and a THR with threshold 0 copies the rows of the case into a bank that is saved. The THR is issued once right behind the TRANSFER, so that its first read enters the bank one cycle after the change takes effect, and once queued before the poll behind a CORR that holds it, so that its first read enters in the cycle the change takes effect. That read enters 4 or 5 cycles after the overtaken store when the poll waits for the first retire behind a dump, and 6 or 7 cycles after it otherwise. Every copy equals the saved store rows and the model's result. In a probe with the CORR one step shorter in the case of a CMAC with a dump followed by a CMAC, the first read entered one cycle before the change and was refused, in the RTL as in the model, so no earlier read is possible. A hand-over by the host and operations of more than one step are not tested in that window
-   * - ``VSEQ_STATUS.BUSY`` after a fault differs between the model and the RTL
-     - The specification gives BUSY as an operation queued, or started and not yet retired, which an operation that a fault keeps from retiring never leaves. The model takes such an operation as busy up to the fault cycle F, and the RTL up to F+1. In a probe of ``top_mac_overtake_alu`` whose THR read the store bank one cycle before the TRANSFER took effect, the ALU cluster's ``VSEQ_STATUS`` read 0x13 in F+1, where the model gives 0x11, and 0x11 from F+2. The specification should say when BUSY falls in that case
+   * - ``VSEQ_STATUS.BUSY`` after a fault follows the design
+     - The specification was silent on when BUSY falls for an operation that a fault keeps from retiring. The rule now written there (the queue and such operations count up to the fault cycle F, an operation that retires in F+1 up to F+1) was taken from the design's behaviour in ``top_busy_fault`` rather than set beforehand. The model had dropped every operation at F, so it missed BUSY in F+1 when an operation retires in F+1, as the CORR ahead of the THR does by the specification's cycles in the probe of ``top_mac_overtake_alu`` that found the difference. ``top_busy_fault`` reads ``VSEQ_STATUS`` in every cycle from at least F-2 to F+3 for refused reads and stores and configuration errors with zero, one and several operations queued, in both clusters and for BFLY4, and the RTL agrees with the rule in every case. A push dropped in F traps, so its case reads F-2 to F and then from F+5 in the trap handler. A host read of BUSY right after a push is not tested
    * - The MAC datapath test never cuts a BFLY4
      - ``mac_datapath`` runs without faults, so the radix-4 butterflies that a fault leaves in the load path and the datapath are checked only by the top-level fault tests
    * - The ALU sequencer is not proved unchanged by the radix-4 work
