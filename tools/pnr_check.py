@@ -64,6 +64,10 @@ def main():
         print(f"pnr check: {problem}", file=sys.stderr)
         return 1
 
+    # A limit count that the report lacks leaves the sum missing
+    limits = [final.get(f"finish__timing__drv__{kind}") for kind in ("max_slew", "max_cap", "max_fanout")]
+    limit_violations = None if None in limits else sum(limits)
+
     checks = [
         ("nets of two or more pins left unrouted", unrouted, lambda value: value == 0),
         ("router DRC violations", route.get("detailedroute__route__drc_errors"), lambda value: value == 0),
@@ -72,9 +76,7 @@ def main():
         ("hold worst slack (ps)", final.get("finish__timing__hold__ws"), lambda value: value >= 0),
         ("setup total negative slack (ps)", final.get("finish__timing__setup__tns"), None),
         ("hold total negative slack (ps)", final.get("finish__timing__hold__tns"), None),
-        ("max slew, cap, fanout violations",
-         final.get("finish__timing__drv__max_slew", 0) + final.get("finish__timing__drv__max_cap", 0)
-         + final.get("finish__timing__drv__max_fanout", 0), lambda value: value == 0),
+        ("max slew, cap, fanout violations", limit_violations, lambda value: value == 0),
         ("instances", final.get("finish__design__instance__count__stdcell"), None),
         ("macros", final.get("finish__design__instance__count__macros"), None),
         ("core area (um2)", final.get("finish__design__core__area"), None),
