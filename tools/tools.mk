@@ -107,11 +107,13 @@ PNR_EXE   = $(shell command -v laypnr)
 PNR_CORES ?= 2
 
 # The hook before clock tree synthesis gives the port clock the latency of
-# the built tree
+# the built tree. The hook after detailed route repairs limits and setup on
+# extracted parasitics.
 PNR = test -n "$(PNR_EXE)" && \
       $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(1) DESIGN_NAME=$(2) \
           SYNTH_NETLIST_FILES=$(3) WORK_HOME=$(4) OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
           PRE_CTS_TCL=$(ROOT)/tools/pnr_pre_cts.tcl \
+          POST_DETAIL_ROUTE_TCL=$(ROOT)/tools/pnr_post_route.tcl \
           finish
 
 # $(1) work folder
