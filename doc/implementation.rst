@@ -991,22 +991,89 @@ sequencer and the load path and the datapath.
      - 0, 0, 0
      - pass (exit 0)
 
+The whole block was laid out twice on the RTL of commit ``90e27a6``, whose
+RTL, constraints and layout settings are those of ``c171120``, by ``make pnr
+PNR_UNIT=mbp_top PNR_CORES=3``, and each routed netlist was checked by
+``make lec PNR_UNIT=mbp_top LEC_WALL=7200``. The first run used the
+settings of the release. No pin was over the slew limit after any step
+from clock tree synthesis on, and the worst slew after detailed route was
+228.8 ps against 320 ps, on the inverted sum of a full adder (``FAx1``,
+one load, 16 um of wire). Setup failed by 8.3 ps at five bits of the
+crossbar's write counters (``u_xbar.u_regs.wr_count_q``), on paths from
+``rst_ni`` through a chain of 30 OR gates. The global-route repairs
+time estimated wires, while the final report times the extracted ones, and
+no step timed the extracted wires before the report.
+
+The second run added a repair after detailed route that times an exact
+extraction with the rules of the final report, repairs limits, setup (with
+a 5 ps margin) and hold, and routes the changed nets again. It is a hook of
+the flow, described in Tools of the Marbach-BBP flow, section 9. Both runs
+were the same up to that step. The repair resized 55 cells, added 25 hold
+buffers and took 59 s. The table below gives both runs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - First run
+     - Second run, repair after route
+   * - Instances, macros
+     - 387,565, 152
+     - 387,590, 152
+   * - Setup slack (WC), failing endpoints
+     - -8.3 ps, 5
+     - +6.7 ps, 0
+   * - Hold slack
+     - +11.0 ps
+     - +25.8 ps
+   * - Pins over the slew, capacitance or fan-out limit
+     - 0
+     - 0
+   * - Worst slew against the 320 ps limit
+     - 228.8 ps
+     - 228.8 ps
+   * - Router DRC violations, unrouted nets, antenna violations
+     - 0, 0, 0
+     - 0, 0, 0
+   * - Equivalence, wall time of 7,200 s allowed
+     - pass (exit 0), 308 s
+     - pass (exit 0), 254 s
+   * - ``make pnr`` check
+     - fails (setup)
+     - passes
+   * - Run time of the layout flow, synthesis aside
+     - 15.3 min
+     - 16.5 min
+
+The output ports have no slew limit in the constraints, so the check does
+not cover them. Four of the 306 outputs are over 320 ps in both runs, the
+worst at 360.5 ps (``m_axi_wdata_o[18]``, 277 um of wire from an ``INVx4``).
+
 Misses
 ======
 
 The following items are not met or were not run.
 
-- The whole-block layout (``make pnr PNR_UNIT=mbp_top``) leaves 136 pins
-  over the slew limit after detailed route, the worst at 449 ps against
-  320 ps, so its ``make pnr`` check fails. It was run twice (section Layout
-  Results) and the second run is the best figure. Setup, hold, routing and
-  DRC are met. Release 1.0 is signed off on the unit layouts, which the
-  requirements allow past 40,000 cells, and ``mbp_top`` itself, 110 cells
-  of glue, lies in no layout that passes every check.
-- The equivalence check of the whole-block layout (``make lec
+- On the release RTL the whole-block layout (``make pnr PNR_UNIT=mbp_top``)
+  leaves 136 pins over the slew limit after detailed route, the worst at
+  449 ps against 320 ps, so its ``make pnr`` check fails. It was run twice
+  (section Layout Results) and the second run is the best figure. Setup,
+  hold, routing and DRC are met. Release 1.0 is signed off on the unit
+  layouts, which the requirements allow past 40,000 cells, and ``mbp_top``
+  itself, 110 cells of glue, lies in no layout of the release RTL that
+  passes every check. The release RTL was not laid out again with the
+  repair after detailed route.
+- The equivalence check of the release whole-block layout (``make lec
   PNR_UNIT=mbp_top``, some 389,000 instances) had not decided when this
   chapter was written, and an earlier run on the first layout was stopped
-  undecided after 24 minutes. Neither counts as a pass.
+  undecided after 24 minutes. Neither counts as a pass. The whole-block
+  layouts of the block with BFLY4 were proved equal in about 5 minutes each
+  (section Radix-4 Datapath).
+- The whole-block layout with BFLY4 meets setup by 6.7 ps only after the
+  repair on extracted wires, and its first run without that repair failed
+  by 8.3 ps. Its output ports have no slew limit, and four of them are over
+  320 ps.
 - Hold margins below 5 ps remain in ``mbp_dma_host`` (+2.0 ps) and
   ``mbp_dma_mbx`` (+4.7 ps). They are positive on the release RTL.
 - The synthesized netlist runs nine top-level tests at most (section

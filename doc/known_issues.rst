@@ -20,8 +20,8 @@ found by a test, a probe or by reading the design, each with its reason.
      - Reason
    * - Synthesis margins move from run to run
      - ``make synth`` and ``make synth SYNTH_BUILD=min`` meet 2.713 ns in every unit at commit ``e33cf69`` (worst slack +60.0 ps and +129.6 ps). Synthesis trades spare slack for area, so a unit's netlist timing moves when other units change. Runs of unchanged RTL moved by up to 200 ps in earlier landings, and one run of an unchanged sequencer missed by 25.4 ps. The layouts are the figures that count for the release
-   * - The whole-block layout misses the slew check and is not proved equal
-     - ``make pnr PNR_UNIT=mbp_top`` routes the whole default build with no DRC violation and positive setup and hold slack at both corners, but leaves 136 pins over the slew limit (worst 449 ps against 320 ps) after two runs, and the equivalence check of its routed netlist had not decided. The release is signed off on the 13 unit layouts, which pass every check and are proved equal to their RTL. ``mbp_top`` itself, 110 cells of glue, lies only in the whole-block layout. Hold margins of ``mbp_dma_host`` (+2.0 ps) and ``mbp_dma_mbx`` (+4.7 ps) are thin
+   * - The release whole-block layout misses the slew check and is not proved equal
+     - On the release RTL ``make pnr PNR_UNIT=mbp_top`` routes the whole default build with no DRC violation and positive setup and hold slack at both corners, but leaves 136 pins over the slew limit (worst 449 ps against 320 ps) after two runs, and the equivalence check of its routed netlist had not decided. The release is signed off on the 13 unit layouts, which pass every check and are proved equal to their RTL. ``mbp_top`` itself, 110 cells of glue, lies only in the whole-block layout. On the RTL with BFLY4 the whole block passes every check and is proved equal (row of the whole block with BFLY4), but the release RTL was not laid out again. Hold margins of ``mbp_dma_host`` (+2.0 ps) and ``mbp_dma_mbx`` (+4.7 ps) are thin
    * - Gate-level run without delays or bound checks
      - ``make gls`` runs the synthesized netlist with zero delay and no timing checks. The commit and retire comparisons and the assertions bound into the units need RTL names, so on the netlist the tests rely on the programs' own checks, the memory comparison with the model, the port checkers and the known-output check. The job tests and ``top_hard_reset`` have not been run on the netlist. Synthesis turns register bits that never change into constants (1,067 in the run of the implementation chapter), so the start from unknown values cannot expose a missing reset on those
    * - ISA reference skips programs that read platform state
@@ -60,7 +60,9 @@ found by a test, a probe or by reading the design, each with its reason.
      - The sequencer module serves both clusters, and the radix-4 work changed it. A bounded equivalence check of the ALU instance before and after the change found one difference (the rate of a descriptor in the new paired mode reached a field of the ALU step record), which was fixed. The check run again to 12 and 14 cycles did not finish, so it is undecided. Every test of the ALU cluster passes on the changed RTL
    * - The minimal build with BFLY4 misses the clock in the controller
      - ``make synth SYNTH_BUILD=min`` on commit ``c171120`` gives -73.6 ps (9 failing endpoints) from the controller's register-bus request to ``mtval`` of the memory stage, a path that met with +159.4 ps in the release run. The controller changed only in its operation decode, and this path has moved by more than 200 ps between runs of other RTL. No fix was tried yet. The default build meets with +119.1 ps
-   * - The whole block with BFLY4 was not laid out
-     - The six units that the radix-4 work changed or that hold a changed module (``mbp_mac_cluster``, ``mbp_cmac``, ``mbp_mem``, ``mbp_xbar``, ``mbp_alu_cluster`` and ``mbp_ctl``) were laid out and proved equal on the merged RTL. The whole-block layout was run only on the release RTL
+   * - The whole block with BFLY4 meets setup only after a repair on extracted wires
+     - ``make pnr PNR_UNIT=mbp_top PNR_CORES=3`` was run twice on the RTL of commit ``90e27a6``, which is that of ``c171120``. With the release settings it routed with no DRC violation and no pin over the slew, capacitance or fan-out limit (worst slew 228.8 ps against 320 ps) and hold +11.0 ps, but setup failed by 8.3 ps (5 endpoints) at the crossbar's write counters, on paths from ``rst_ni`` through a chain of 30 OR gates. With the repair on extracted wires after detailed route it passes every check, with setup +6.7 ps and hold +25.8 ps. ``make lec PNR_UNIT=mbp_top LEC_WALL=7200`` proved both routed netlists equal (exit 0, in 308 s and 254 s). The slew violations of the release runs did not occur on this RTL, so the repair was not seen to mend slew violations. Its setup margin is thin, and it rests on the repair
+   * - Output ports have no slew limit
+     - The constraints set no maximum transition on the outputs, so neither the repairs nor the check of ``make pnr`` look at their slew. In both whole-block runs with BFLY4 four of the 306 outputs are over 320 ps, the worst at 360.5 ps (``m_axi_wdata_o[18]``, 277 um of wire from an ``INVx4``)
    * - The twiddle ROM holds entries that no operation reads
      - The ROM gives W(k) for every k up to 767, as the specification states, but above 511 only the multiples of 3 are read (W(3k) of BFLY4), so 170 entries are never read. They cost area and show as 170 unhit lines in ``make coverage``, which still meets its gate with 96.1%

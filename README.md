@@ -201,5 +201,6 @@ also holds its constraints and layout settings.
 | Coverage with BFLY4 (later work) | 96.1% of lines, 96.1% of branches (target 90%), 67 of 67 cover points hit | `make coverage`, same run |
 | Full CI run with BFLY4 (later work) | 20.7 minutes with every stage passed | `.ci/run`, same run |
 | Layout with BFLY4 (later work) | `mbp_mac_cluster`, `mbp_cmac`, `mbp_mem`, `mbp_xbar`, `mbp_alu_cluster` and `mbp_ctl` routed with no violation, positive setup and hold at both corners, proved equal to their RTL | `make pnr`, `make lec` on commit c171120 |
+| Layout of the whole block with BFLY4 (later work) | routed with no DRC, slew, capacitance or fan-out violation (worst slew 228.8 ps against 320 ps), setup +6.7 ps, hold +25.8 ps, proved equal to its RTL. A run without the repair after detailed route missed setup by 8.3 ps (listed in the known issues) | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` on the RTL of commit 90e27a6 |
 
 Synthesis timing moves from run to run, as listed in the known issues.
