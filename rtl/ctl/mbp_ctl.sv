@@ -475,9 +475,12 @@ module mbp_ctl
   // ==========================================================================
   // Execute: multiply and divide
   // ==========================================================================
+  // The product is read only by a multiply that leaves EX in the same cycle,
+  // so the first stage takes every multiply in EX and the trap, hold and
+  // address checks stay off its enables.
   mbp_ctl_mul u_mul (
       .clk_i    (clk_i),
-      .advance_i(ex_ok && ex_decoded_q.is_mul),
+      .advance_i(ex_valid_q && ex_decoded_q.is_mul),
       .kind_i   (ex_decoded_q.funct3[1:0]),
       .a_i      (mul_operand[0]),
       .b_i      (mul_operand[1]),
@@ -626,9 +629,9 @@ module mbp_ctl
   assign csr_operand = ex_decoded_q.funct3[2] ? XLEN'(ex_decoded_q.rs1) : rs1_value;
 
   // Of the EX traps only a fetch fault can reach a CSR instruction, because
-  // the decoder clears is_csr when it finds one illegal. The access leaves
-  // the address and length checks out, so forwarded load data reaches the
-  // CSRs as write data only.
+  // the decoder clears is_csr when it finds one illegal. The access and MRET
+  // leave the address and length checks out, so forwarded load data reaches
+  // the CSRs as write data only. A trap in MEM wins over both inside.
   mbp_ctl_csr u_csr (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -647,7 +650,7 @@ module mbp_ctl
       .trap_pc_i    (mem_pc_q),
       .trap_cause_i (trap_cause),
       .trap_tval_i  (trap_tval),
-      .mret_i       (ex_ok && ex_decoded_q.is_mret),
+      .mret_i       (ex_request && ex_decoded_q.is_mret),
       .mtvec_o      (mtvec),
       .mepc_o       (mepc),
       .mem_valid_i  (mem_valid_q),
