@@ -940,12 +940,11 @@ release figures of section Synthesis Results.
      - -73.6 ps (``mbp_ctl``, 9 failing endpoints)
      - +129.6 ps (``mbp_cmac``)
 
-The minimal build misses the clock on one path family of the controller,
+The minimal build missed the clock on one path family of the controller,
 from the register-bus request to ``mtval`` of the memory stage (29
-levels). The controller's RTL changed only in the decode of the vector
-operation codes, and the same path met with +64.7 ps to its CSR copy in
-the same run. The path has moved by more than 200 ps between runs before
-(section Worst Paths), and it is listed in the known issues.
+levels). The controller's RTL had changed only in the decode of the vector
+operation codes. The changes that closed it are given below, after the
+layout tables.
 
 The units that the radix-4 work changed were laid out again on commit
 ``c171120`` by ``make pnr`` and checked by ``make lec``, as the table
@@ -1033,11 +1032,12 @@ synthesis was run on commit ``90e27a6`` and whose layout is that of
      - pass, pass (exit 0)
 
 The minimal build has no butterflies, and its netlist is the same file
-before and after the split. In the default build the output FIFO of front
-end channel 0 now misses the clock by 98.1 ps from its count to its write
-pointer, through nets of 92 to 100 loads that synthesis left unbuffered.
-The front end's RTL did not change, and a second run on the same commit gave
-the same netlist figures. This miss is listed in the known issues.
+before and after the split. In the default build of ``2393a80`` the output
+FIFO of front end channel 0 missed the clock by 98.1 ps from its count to
+its write pointer, through nets of 92 to 100 loads that synthesis left
+unbuffered. The front end's RTL did not change, and a second run on the
+same commit gave the same netlist. On the merged RTL below the front end
+meets with +130.7 ps.
 
 The whole block was laid out twice on the RTL of commit ``90e27a6``, whose
 RTL, constraints and layout settings are those of ``c171120``, by ``make pnr
@@ -1097,6 +1097,93 @@ buffers and took 59 s. The table below gives both runs.
 The output ports have no slew limit in the constraints, so the check does
 not cover them. Four of the 306 outputs are over 320 ps in both runs, the
 worst at 360.5 ps (``m_axi_wdata_o[18]``, 277 um of wire from an ``INVx4``).
+
+Synthesis gives the same netlist for the same inputs, byte for byte, but
+a change anywhere in the block moves the margins of units that did not
+change. The runs on the merged RTL missed in the controller, the ALU
+sequencer and the front end in turn, each time on paths through one or
+two gates that drive 75 to 122 register enables without buffers (about
+500 to 640 ps on those gates alone). Four changes took the late signals
+off such enables, each without a change of behaviour at the ports:
+
+* ``irq_take`` no longer waits for the trap in MEM, which flushes EX
+  anyway, so the register-bus error stays off the MEM trap registers.
+* The sequencer checks the start rule for both registered heads and picks
+  the answer with ``popped_q`` last.
+* The sequencer queue writes the issue word into its free entry at the
+  write pointer in every cycle, so the push stays off the entry enables.
+  That entry is never read before a push makes it live.
+* The first multiplier stage takes every multiply in EX, and MRET reaches
+  the CSRs through the request that leaves out the address and length
+  checks, so forwarded load data reaches neither enable.
+
+A maximum fan-out in the constraints (24, 48 and 64 loads, tried with
+``make synth`` on copies of the SDC) made the front end's filter miss by
+194.8 to 257.6 ps and was not taken. The table below gives the runs of
+this closure, each by ``make synth`` and ``make synth SYNTH_BUILD=min``
+where both were run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Commit (change)
+     - Default build
+     - Minimal build
+   * - ``d0277e6`` (``irq_take``)
+     - +5.0 ps (ALU sequencer, ``popped_q``)
+     - +122.9 ps
+   * - ``3f1c06d`` (start pick)
+     - -55.6 ps (controller, load data to the multiplier)
+     - not run
+   * - ``9f24646`` (merge with the twiddle split)
+     - +121.0 ps
+     - -16.5 ps (MAC sequencer, load data to the queue)
+   * - ``b586bf1`` (queue entry write)
+     - +142.8 ps
+     - -106.6 ps (controller, load data through MRET to ``mtval``)
+   * - ``1f37636`` (multiplier and MRET enables)
+     - +69.9 ps (``mbp_cmac`` dump), 0 failing
+     - +139.3 ps (ALU sequencer), 0 failing
+
+On ``1f37636`` the default build has 336,890 cells and 48,501 registers,
+and the minimal build 189,341 cells and 28,879 registers. The controller
+meets with +126.7 ps and +168.4 ps. The figures of the release and of the
+merged block are not a bound on the next change, which can move any of
+them by the amounts above.
+
+The controller and both clusters were laid out again on ``1f37636`` by
+``make pnr`` and checked by ``make lec``, with the repair after detailed
+route, as the table below gives.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 16 16 16
+
+   * - Layout
+     - Instances
+     - Setup slack (ps)
+     - Hold slack (ps)
+     - Router DRC, slew, unrouted
+     - Equivalence
+   * - ``mbp_ctl``
+     - 26,786
+     - +119.2
+     - +29.7
+     - 0, 0, 0
+     - pass (exit 0)
+   * - ``mbp_alu_cluster``
+     - 77,395
+     - +322.9
+     - +18.4
+     - 0, 0, 0
+     - pass (exit 0)
+   * - ``mbp_mac_cluster``
+     - 46,706
+     - +293.1
+     - +15.8
+     - 0, 0, 0
+     - pass (exit 0)
 
 Misses
 ======

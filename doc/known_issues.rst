@@ -19,7 +19,7 @@ found by a test, a probe or by reading the design, each with its reason.
    * - Item
      - Reason
    * - Synthesis margins move from run to run
-     - ``make synth`` and ``make synth SYNTH_BUILD=min`` meet 2.713 ns in every unit at commit ``e33cf69`` (worst slack +60.0 ps and +129.6 ps). Synthesis trades spare slack for area, so a unit's netlist timing moves when other units change. Runs of unchanged RTL moved by up to 200 ps in earlier landings, and one run of an unchanged sequencer missed by 25.4 ps. The layouts are the figures that count for the release
+     - ``make synth`` and ``make synth SYNTH_BUILD=min`` meet 2.713 ns in every unit at commit ``e33cf69`` (worst slack +60.0 ps and +129.6 ps) and on the block with BFLY4 at ``1f37636`` (+69.9 ps and +139.3 ps). Synthesis gives the same netlist for the same inputs, but a change in one unit moves the margins of others by up to about 250 ps. During the BFLY4 closure the controller, the ALU and MAC sequencers and the front end each missed in one run (worst -106.6 ps) on paths through unbuffered enables of 75 to 122 loads, and four changes without effect at the ports closed them (Marbach-BBP Implementation, section Radix-4 Datapath). A maximum fan-out in the constraints made the front end miss by up to 257.6 ps and was not taken. The next change of any unit can bring such a miss back. The layouts, which buffer every net, are the figures that count
    * - The release whole-block layout misses the slew check and is not proved equal
      - On the release RTL ``make pnr PNR_UNIT=mbp_top`` routes the whole default build with no DRC violation and positive setup and hold slack at both corners, but leaves 136 pins over the slew limit (worst 449 ps against 320 ps) after two runs, and the equivalence check of its routed netlist had not decided. The release is signed off on the 13 unit layouts, which pass every check and are proved equal to their RTL. ``mbp_top`` itself, 110 cells of glue, lies only in the whole-block layout. On the RTL with BFLY4 the whole block passes every check and is proved equal (row of the whole block with BFLY4), but the release RTL was not laid out again. Hold margins of ``mbp_dma_host`` (+2.0 ps) and ``mbp_dma_mbx`` (+4.7 ps) are thin
    * - Gate-level run without delays or bound checks
@@ -60,8 +60,6 @@ found by a test, a probe or by reading the design, each with its reason.
      - ``mac_datapath`` runs without faults, so the radix-4 butterflies that a fault leaves in the load path and the datapath are checked only by the top-level fault tests
    * - The ALU sequencer is not proved unchanged by the radix-4 work
      - The sequencer module serves both clusters, and the radix-4 work changed it. A bounded equivalence check of the ALU instance before and after the change found one difference (the rate of a descriptor in the new paired mode reached a field of the ALU step record), which was fixed. The check run again to 12 and 14 cycles did not finish, so it is undecided. Every test of the ALU cluster passes on the changed RTL
-   * - The minimal build with BFLY4 misses the clock in the controller
-     - ``make synth SYNTH_BUILD=min`` on commit ``c171120`` gives -73.6 ps (9 failing endpoints) from the controller's register-bus request to ``mtval`` of the memory stage, a path that met with +159.4 ps in the release run. The controller changed only in its operation decode, and this path has moved by more than 200 ps between runs of other RTL. No fix was tried yet. The default build meets with +119.1 ps
    * - The whole block with BFLY4 meets setup only after a repair on extracted wires
      - ``make pnr PNR_UNIT=mbp_top PNR_CORES=3`` was run twice on the RTL of commit ``90e27a6``, which is that of ``c171120``. With the release settings it routed with no DRC violation and no pin over the slew, capacitance or fan-out limit (worst slew 228.8 ps against 320 ps) and hold +11.0 ps, but setup failed by 8.3 ps (5 endpoints) at the crossbar's write counters, on paths from ``rst_ni`` through a chain of 30 OR gates. With the repair on extracted wires after detailed route it passes every check, with setup +6.7 ps and hold +25.8 ps. ``make lec PNR_UNIT=mbp_top LEC_WALL=7200`` proved both routed netlists equal (exit 0, in 308 s and 254 s). The slew violations of the release runs did not occur on this RTL, so the repair was not seen to mend slew violations. Its setup margin is thin, and it rests on the repair
    * - Output ports have no slew limit
@@ -70,5 +68,3 @@ found by a test, a probe or by reading the design, each with its reason.
      - ``top_irq_trap`` places the external interrupt from 4 cycles before to 3 after the execute cycle of each kind of precise trap, and ``top_irq_trap_alu`` the ALU fault interrupt from 4 before to 4 after, and from 30 to 37 cycles after a divide enters execute. The external sources that a program can time reach the controller at most 4 cycles after the instruction that raises them, so the external interrupt is not swept into the handler's first cycles, and the MAC fault interrupt is not swept at all. The model does not raise ALU_FAULT in ``EVT_IRQ_STATUS``, so the ALU sweep loads ``VSEQ_STATUS`` instead of the interrupt status
    * - A dropped push meets the external interrupt only from its memory stage
      - An interrupt taken from 3 cycles before to the execute cycle of a push in the fault cycle delays the push past that cycle, so it then traps on the faulted check in execute instead of being dropped. ``top_irq_trap_alu`` covers both outcomes, but the drop itself meets the external interrupt only in its memory stage and the two cycles after
-   * - The default build misses the clock in the front end after the twiddle ROM split
-     - ``make synth`` on commit ``2393a80`` gives -98.1 ps (474 failing endpoints) from the count to the write pointer of channel 0's output FIFO, through nets of 92 to 100 loads without buffers. The front end's RTL did not change, the commit before gave +221.7 ps in the front end, and a second run gave the same netlist. No fix was tried. The front end's own layout was not run again, and it should not change, because ``make pnr`` synthesizes the unit alone from its unchanged RTL
