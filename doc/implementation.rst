@@ -883,6 +883,16 @@ cells, 47,591 registers, 152 macros, 1,067 register bits turned into
 constants). Each passed with no unknown output, from 2,510 cycles out of
 reset checked in ``top_core_reset`` to 35,636 in ``top_mac_fft``.
 
+For the block with BFLY4, ``top_mac_fft4`` was added to the list without
+its commit and retire logs, and with the SQNR check of its transforms.
+All ten lines were run by ``make gls GLS_TESTS=`` on the synthesis netlist
+of commit ``1f37636`` (336,890 cells, 48,501 registers, 152 macros, 1,070
+register bits turned into constants). Each passed with no unknown output,
+from 2,510 cycles out of reset checked in ``top_core_reset`` to 35,636 in
+``top_mac_fft``. On the netlist ``top_mac_fft4`` gave a minimum SQNR of
+60.57 dB over its eight transforms of seed 1, with every result equal to the
+model's.
+
 Radix-4 Datapath
 ================
 
