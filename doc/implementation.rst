@@ -1108,6 +1108,31 @@ The output ports have no slew limit in the constraints, so the check does
 not cover them. Four of the 306 outputs are over 320 ps in both runs, the
 worst at 360.5 ps (``m_axi_wdata_o[18]``, 277 um of wire from an ``INVx4``).
 
+The whole block was laid out a third time, on the final RTL of commit
+``1f37636``, with the repair after detailed route. It passes every check of
+``make pnr`` and ``make lec``, as the table below gives. Ten of the 306
+outputs are over 320 ps there, the worst at 403.4 ps
+(``m_axi_araddr_o[15]``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - ``1f37636``
+   * - Instances, macros
+     - 394,467, 152
+   * - Setup slack (WC), failing endpoints
+     - +6.2 ps, 0 (``rst_ni`` to ``u_xbar.u_regs.rd_count_q``)
+   * - Hold slack
+     - +23.2 ps
+   * - Pins over the slew, capacitance or fan-out limit
+     - 0
+   * - Router DRC violations, unrouted nets, antenna violations
+     - 0, 0, 0
+   * - Equivalence, wall time of 7,200 s allowed
+     - pass (exit 0), about 5 minutes
+
 Synthesis gives the same netlist for the same inputs, byte for byte, but
 a change anywhere in the block moves the margins of units that did not
 change. The runs on the merged RTL missed in the controller, the ALU
@@ -1215,10 +1240,10 @@ The following items are not met or were not run.
   undecided after 24 minutes. Neither counts as a pass. The whole-block
   layouts of the block with BFLY4 were proved equal in about 5 minutes each
   (section Radix-4 Datapath).
-- The whole-block layout with BFLY4 meets setup by 6.7 ps only after the
-  repair on extracted wires, and its first run without that repair failed
-  by 8.3 ps. Its output ports have no slew limit, and four of them are over
-  320 ps.
+- The whole-block layout with BFLY4 meets setup by 6.2 ps on the final RTL
+  (6.7 ps on ``90e27a6``) only after the repair on extracted wires, and its
+  first run without that repair failed by 8.3 ps. Its output ports have no
+  slew limit, and ten of them are over 320 ps on the final RTL.
 - Hold margins below 5 ps remain in ``mbp_dma_host`` (+2.0 ps) and
   ``mbp_dma_mbx`` (+4.7 ps). They are positive on the release RTL.
 - The synthesized netlist runs nine top-level tests at most (section
