@@ -895,6 +895,57 @@ def busy_window_counts(model):
     return counts
 
 
+START_IRQ_WINDOW = range(-4, 9)
+REPLAY_SPAN = 200
+
+
+def start_irq_counts(model):
+    """Rises of the external interrupt line near a write that starts a stopped
+    channel (an enable, or a release from reset with ENABLE set), counted as
+    start_irq-4 to start_irq+8 by their cycle less the write's memory stage,
+    and as start_irq<delay>_late when the channel's next job starts late.
+
+    A rise before the write is taken on the write or on one of the three
+    instructions ahead of it, so the write is made again after the handler.
+    Such a rise is counted at the distance the write would have had, which
+    assumes no bubble between the two instructions."""
+    counts = {}
+    for delay in START_IRQ_WINDOW:
+        counts[f"start_irq{delay:+d}"] = counts[f"start_irq{delay:+d}_late"] = 0
+    events = model.events
+    commits = {commit.cycle: commit for commit in model.controller.commits}
+    taken = {}
+    for event in model.controller.events:
+        if event.kind == "interrupt" and event.detail.startswith(f"cause {iss.INT_EXTERNAL:08x}"):
+            taken.setdefault(event.pc, []).append(event.cycle)
+
+    for channel in model.front_end.channels:
+        number = channel.number
+        disabled = model.front_end.disabled_history[number]
+        writes = [cycle for cycle, running in model.front_end.enable_writes[number] if running]
+        writes += [last for _, last in channel.reset_windows if not disabled.at(last + 1)]
+        for write in sorted(writes):
+            jobs = [start for start in events.starts
+                    if start.sample > write and events.triggers[start.trigger].channel_history.at(start.fire) == number]
+            job = min(jobs, key=lambda start: start.sample) if jobs else None
+            rises = [delay for delay in START_IRQ_WINDOW
+                     if delay >= 0 and events.pending_level(write + delay) and not events.pending_level(write + delay - 1)]
+
+            # Rises taken ahead of the write, found by the PC that took them
+            store = commits.get(write + 1)
+            for ahead in range(4) if store is not None else ():
+                for cycle in taken.get(store.pc - 4 * ahead, []):
+                    if write - REPLAY_SPAN < cycle < write and not events.pending_level(cycle - 1):
+                        rises.append(-1 - ahead)
+
+            for delay in rises:
+                name = f"start_irq{delay:+d}"
+                counts[name] += 1
+                if job is not None and job.start != job.due:
+                    counts[name + "_late"] += 1
+    return counts
+
+
 def check_expectations(model, expectations, limits=()):
     """Cases that the run must contain, counted in the model."""
     starts = model.events.starts
@@ -959,6 +1010,7 @@ def check_expectations(model, expectations, limits=()):
                      if disabled[model.events.guard_channels[cycle]].at(cycle - evt.GUARD_FRONT_DELAY)]
     counts["guard_held_disabled"] = sum(1 for number, cycle in enumerate(held_disabled)
                                         if number == 0 or held_disabled[number - 1] != cycle - 1)
+    counts.update(start_irq_counts(model))
     half = sorted(cycle for cycle in model.events.guard_half if model.events.pending_level(cycle))
     counts["guard_half"] = sum(1 for number, cycle in enumerate(half) if number == 0 or half[number - 1] != cycle - 1)
     counts["start_at_decision"] = 0
