@@ -47,7 +47,7 @@ found by a test, a probe or by reading the design, each with its reason.
    * - The front-end proof covers one channel's store path
      - ``make formal`` proves for one channel that every output is stored once at its index and address or flagged as lost, and the running state that the channel reports to the trigger unit. The filter's result is left free, so sample values are not proved, and the register page (``DFE_STATUS``, ``DFE_LOST``, the overrun interrupt), the next index sent to the trigger unit, a hard reset in mid-run and two channels naming one bank are not part of the proof. The tests cover these
    * - A stopped channel that is enabled does not hold the interrupt at once
-     - A channel that is disabled or in reset and holds no sample is not running, so its triggers do not hold the interrupt. The guard sees an enable or a release from reset 3 cycles after it takes effect, and the first output can be stored 13 cycles after the enable write. An interrupt taken in those 3 cycles, or taken just before the host enables the channel, can therefore make a job late when a trigger is armed on one of the first outputs. This was found by reading the design and has no test
+     - A channel that is disabled or in reset and holds no sample is not running, so its triggers do not hold the interrupt. The guard sees an enable or a release from reset 3 cycles after it takes effect, and the first output can be stored 13 cycles after the enable write. An interrupt taken in those 3 cycles, or taken just before the host enables the channel, can therefore make a job late when a trigger is armed on one of the first outputs. ``top_trig_guard_start`` raises the interrupt in each cycle from 3 before to 7 after a controller write that starts a stopped channel, 11 times by an enable with a trigger on the first output and 11 times by a release from reset with ENABLE set and a trigger on the second output, with a handler of about 70 cycles. An interrupt that arrives in the cycle of the write or in the 3 cycles after it is taken and makes the job late by 67 to 79 cycles, and from 4 cycles after the write the guard holds it until the job has ended, in the RTL as in the model. An interrupt that arrives before the write is taken on the write or on an instruction ahead of it, so the write is made again after the handler and the job is on time. An enable or a release by the host is not tested
    * - The circular wrap point sees wraps inside a step only
      - ``cover_circ_wrap`` counts a wrap between two elements of one step. A wrap that falls exactly between two steps of one operation is not counted, because the address generator cannot tell it from a stream continued by the next operation
    * - The ownership collision test checks the in-flight rule on half its commands
