@@ -2277,7 +2277,10 @@ holds an input beat accepted in cycle t from t+1 to the cycle u in which the
 filter takes it, and the output that such an input completes from u+1 to
 the cycle in which that output enters its bank or is lost. A disabled
 channel therefore runs until its last sample is stored, and the output that
-enters its bank in the first cycle of a reset counts as well.
+enters its bank in the first cycle of a reset counts as well. A write in
+cycle m that enables the channel or releases it from reset counts from
+m+1, as for the beats, so with the three-cycle view of `Trigger timing`_
+the guard holds the interrupt from m+4.
 
 Triggers
 ========
