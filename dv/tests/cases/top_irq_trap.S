@@ -4,6 +4,8 @@
 
 #include "top_irq_trap.inc"
 
+        .equ    LOAD_LIST,      0x00001000
+
 # ============================================================================
 # Sweep
 # ============================================================================
@@ -23,9 +25,28 @@ irq_trap_ext_\kind\()_\gap:
         .set    INTERRUPTS, INTERRUPTS + 1
         .endm
 
+# MAC_FAULT reaches the controller later than a stale arm can. The COPY's
+# first store, to bank 5, is refused, so the interrupt is due 14 cycles after
+# the COPY's execute cycle. Gap g puts the instruction under test in execute
+# g - 9 cycles after the COPY, and the interrupt arrives 23 - g cycles from
+# that execute cycle. The longer tail keeps the next COPY clear of the fault.
+        .macro  LATE_ARRIVAL kind, gap, traps
+        VMAC    MOP_COPY, 0
+        FILL    \gap - 10
+irq_trap_ext_\kind\()_\gap:
+        UNDER_\kind
+        FILL    AFTER + 4
+        SETTLE  \kind
+        .set    TRAPS, TRAPS + \traps
+        .set    INTERRUPTS, INTERRUPTS + 1
+        .endm
+
         .macro  SWEEP kind, traps
         .irp    gap, 0, 1, 2, 3, 4, 5, 6, 7
         ARRIVAL \kind, \gap, \traps
+        .endr
+        .irp    gap, 15, 16, 17, 18, 19
+        LATE_ARRIVAL \kind, \gap, \traps
         .endr
         .endm
 
@@ -40,8 +61,15 @@ main:
         csrw    mtvec, t0
         UNDER_SETUP
         STALE_SETUP
+        OWN     MBP_OWN_CLAIM, 4, 0, MBP_OWNER_DMA
+        DMA_RUN LOAD_LIST, 5
+        OWN     MBP_OWN_TRANSFER, 4, MBP_OWNER_DMA, MBP_OWNER_MAC
+        VMCFG   CFG_A0, DESC0(0, 4, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(0, 5, LINEAR, 1)
+        li      a0, 256
+        li      a1, 0
         li      t0, MBP_EVT_IRQ_EN_CTL
-        li      t1, MBP_IRQ_TRIG_STALE
+        li      t1, MBP_IRQ_TRIG_STALE | MBP_IRQ_MAC_FAULT
         sw      t1, 0(t0)
         li      t0, MIE_MEIE
         csrw    mie, t0
@@ -80,8 +108,8 @@ main:
 # Trap handler
 # ============================================================================
 
-# Exceptions step over the trapping instruction. The interrupt clears
-# TRIG_STALE and returns to the interrupted instruction.
+# Exceptions step over the trapping instruction. The interrupt clears both
+# sources and the MAC fault, and returns to the interrupted instruction.
         .balign 4
 handler:
         LOG_ENTRY
@@ -89,8 +117,9 @@ handler:
         addi    t4, t4, 4
         csrw    mepc, t4
         mret
-1:      li      t4, MBP_IRQ_TRIG_STALE
+1:      li      t4, MBP_IRQ_TRIG_STALE | MBP_IRQ_MAC_FAULT
         sw      t4, 0(s11)
+        CLEAR_FAULT MBP_VMAC_BASE
         mret
 
         .bss
@@ -98,4 +127,4 @@ handler:
 scratch:
         .space  4
 trap_log:
-        .space  12 * 2 * 8 * 16
+        .space  12 * 2 * 13 * 16
