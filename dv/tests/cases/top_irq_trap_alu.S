@@ -33,6 +33,27 @@ irq_trap_alu_\kind\()_\gap:
         .endr
         .endm
 
+# A THR from bank 1 into bank 0 is refused at its first store, so the fault
+# comes later than a refused read can make it. Gap g puts the instruction
+# under test in execute g - 19 cycles after the THR, and the interrupt arrives
+# 30 - g cycles from it.
+        .macro  STORE_FAULT_ARRIVAL kind, gap, traps
+        VALU    OP_THR, LM_ONE
+        FILL    \gap - 20
+irq_trap_alu_\kind\()_\gap:
+        UNDER_\kind
+        FILL    AFTER + 4
+        SETTLE  \kind
+        .set    TRAPS, TRAPS + \traps
+        .set    INTERRUPTS, INTERRUPTS + 1
+        .endm
+
+        .macro  STORE_FAULT_SWEEP kind, traps
+        .irp    gap, 22, 23, 24, 25
+        STORE_FAULT_ARRIVAL \kind, \gap, \traps
+        .endr
+        .endm
+
 # A THR of HOLD_LENGTH samples on bank 1 holds the faulting THR back, so
 # that the fault comes 30 to 37 cycles after the divide enters execute. The
 # descriptors of banks 1 and 0 are in t0 and t1, the length in t2.
@@ -136,6 +157,30 @@ main:
 # Beside an accepted load of the fault status and an accepted store
         FAULT_SWEEP load_fault_status, 0
         FAULT_SWEEP store_accepted, 0
+
+# Refused stores, for the later arrivals
+        CHECK_LOG
+        RESTART_LOG
+        VCFG    CFG_A0, DESC0(0, 1, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(0, 0, LINEAR, 1)
+        STORE_FAULT_SWEEP load_refused, 1
+        STORE_FAULT_SWEEP load_unmapped, 1
+        STORE_FAULT_SWEEP store_refused, 1
+        STORE_FAULT_SWEEP store_rejected, 1
+        STORE_FAULT_SWEEP load_misaligned, 1
+        STORE_FAULT_SWEEP store_misaligned, 1
+        STORE_FAULT_SWEEP load_itcm, 1
+        STORE_FAULT_SWEEP load_byte_reg, 1
+        STORE_FAULT_SWEEP ecall, 1
+        STORE_FAULT_SWEEP ebreak, 1
+        STORE_FAULT_SWEEP illegal, 1
+        STORE_FAULT_SWEEP divide, 0
+        STORE_FAULT_SWEEP load_fault_status, 0
+        STORE_FAULT_SWEEP store_accepted, 0
+        VCFG    CFG_A0, DESC0(0, 0, LINEAR, 1)
+        VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
+        CHECK_LOG
+        RESTART_LOG
 
 # Across the last cycles of a divide
         li      t0, DESC0(0, 1, LINEAR, 1)
