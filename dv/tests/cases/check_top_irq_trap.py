@@ -17,7 +17,7 @@ EXECUTE_TO_WRITEBACK = 2
 NEAR = 8
 
 # Source named by the first word of a label, as the cause of its interrupt
-SOURCES = {"ext": 0x8000_000B, "alu": 0x8000_0010}
+SOURCES = {"ext": 0x8000_000B, "alu": 0x8000_0010, "mac": 0x8000_0011}
 
 
 def symbols(path):
