@@ -7,6 +7,7 @@
         .equ    LOAD_LIST,      0x00001000
         .equ    FAULT_LENGTH,   4
         .equ    HOLD_LENGTH,    136
+        .equ    COPY_LENGTH,    256
 
 # ============================================================================
 # Sweeps
@@ -101,6 +102,20 @@ irq_trap_ext_drop_\gap:
         FILL    AFTER
         .endm
 
+# Later arrivals come from MAC_FAULT, raised 14 cycles after the execute
+# cycle of a COPY from bank 4 into bank 5 that is refused at its first
+# store. Gap g puts the write in execute g - 6 cycles after the COPY, and
+# the interrupt arrives 20 - g cycles from it.
+        .macro  DROP_LATE_ARRIVAL gap
+        VMAC    MOP_COPY, 0
+        FILL    \gap - 11
+        VALU    OP_THR, LM_ONE
+        FILL    3
+irq_trap_ext_drop_\gap:
+        .insn r 0x0b, 1, CFG_POST, x0, zero, x0
+        FILL    AFTER + 4
+        .endm
+
 # ============================================================================
 # Program
 # ============================================================================
@@ -114,8 +129,12 @@ main:
 # One THR on loaded samples, so that the retire log is compared as well
         OWN     MBP_OWN_CLAIM, 1, 0, MBP_OWNER_DMA
         OWN     MBP_OWN_CLAIM, 2, 0, MBP_OWNER_ALU
+        OWN     MBP_OWN_CLAIM, 4, 0, MBP_OWNER_DMA
         DMA_RUN LOAD_LIST, 5
         OWN     MBP_OWN_TRANSFER, 1, MBP_OWNER_DMA, MBP_OWNER_ALU
+        OWN     MBP_OWN_TRANSFER, 4, MBP_OWNER_DMA, MBP_OWNER_MAC
+        VMCFG   CFG_A0, DESC0(0, 4, LINEAR, 1)
+        VMCFG   CFG_S0, DESC0(0, 5, LINEAR, 1)
         VCFG    CFG_A0, DESC0(0, 1, LINEAR, 1)
         VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
         li      a0, 64
@@ -130,7 +149,7 @@ main:
         UNDER_SETUP
         STALE_SETUP
         li      t0, MBP_EVT_IRQ_EN_CTL
-        li      t1, MBP_IRQ_TRIG_STALE | MBP_IRQ_C2H_BELL
+        li      t1, MBP_IRQ_TRIG_STALE | MBP_IRQ_C2H_BELL | MBP_IRQ_MAC_FAULT
         sw      t1, 0(t0)
         li      t0, MIE_ALU_FAULT | MIE_MEIE
         csrw    mie, t0
@@ -195,6 +214,10 @@ main:
         .irp    gap, 0, 1, 2, 3, 4, 5, 6, 7
         DROP_ARRIVAL \gap
         .endr
+        li      a0, COPY_LENGTH
+        .irp    gap, 12, 13, 14, 15, 16
+        DROP_LATE_ARRIVAL \gap
+        .endr
 
         FINAL_CHECKS
         li      a0, 1
@@ -205,7 +228,7 @@ main:
 # ============================================================================
 
 # Exceptions step over the trapping instruction. The external interrupt
-# clears its two sources, and the fault interrupt clears the fault and waits
+# clears its three sources and the MAC fault, and the ALU fault interrupt clears the fault and waits
 # until the status shows it cleared.
         .balign 4
 handler:
@@ -217,8 +240,9 @@ handler:
 1:      slli    t4, t3, 1
         li      t5, 0x10 << 1
         bgeu    t4, t5, 2f
-        li      t4, MBP_IRQ_TRIG_STALE | MBP_IRQ_C2H_BELL
+        li      t4, MBP_IRQ_TRIG_STALE | MBP_IRQ_C2H_BELL | MBP_IRQ_MAC_FAULT
         sw      t4, 0(s11)
+        CLEAR_FAULT MBP_VMAC_BASE
         mret
 2:      li      t4, MBP_VSEQ_CTRL(MBP_VALU_BASE)
         li      t5, MBP_VSEQ_CTRL_CLEAR
