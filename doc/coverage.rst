@@ -278,7 +278,9 @@ interrupts at precise traps. In that run every seed of ``top_irq_trap``
 and ``top_irq_trap_alu`` hit ``cover_irq_at_refused_access`` 4 times, once
 for each kind of refused access, and ``cover_irq_at_mem_exception`` 9 and 7
 times, once for each kind of exception found in execute that the program
-sweeps.
+sweeps. Both sweeps were widened after that run, and ``top_irq_trap_mac``
+was added, so these counts belong to the earlier programs and were not
+measured again.
 The other 35 points from ``cover_bfly4_after_cmac`` to
 ``cover_paired_bank_end`` were all hit in one ``make coverage`` run of the
 twelve tests ``top_mac_fft4``, ``top_mac_fft4_sizes``,

@@ -64,7 +64,7 @@ found by a test, a probe or by reading the design, each with its reason.
      - ``make pnr PNR_UNIT=mbp_top PNR_CORES=3`` was run twice on the RTL of commit ``90e27a6``, which is that of ``c171120``. With the release settings it routed with no DRC violation and no pin over the slew, capacitance or fan-out limit (worst slew 228.8 ps against 320 ps) and hold +11.0 ps, but setup failed by 8.3 ps (5 endpoints) at the crossbar's write counters, on paths from ``rst_ni`` through a chain of 30 OR gates. With the repair on extracted wires after detailed route it passes every check, with setup +6.7 ps and hold +25.8 ps. On the final RTL of commit ``1f37636`` the layout with the repair passes every check with setup +6.2 ps (``rst_ni`` to the crossbar's read counters, the same chain) and hold +23.2 ps. ``make lec PNR_UNIT=mbp_top LEC_WALL=7200`` proved all three routed netlists equal (exit 0, each in about 5 minutes). The slew violations of the release runs did not occur on this RTL, so the repair was not seen to mend slew violations. The setup margin is thin and rests on the repair. The synchronous reset enters the block with 40% of the period taken by the port budget, and synthesis places it ahead of the counters' carry chains
    * - Output ports have no slew limit
      - The constraints set no maximum transition on the outputs, so neither the repairs nor the check of ``make pnr`` look at their slew. In both whole-block runs on ``90e27a6`` four of the 306 outputs are over 320 ps, the worst at 360.5 ps (``m_axi_wdata_o[18]``, 277 um of wire from an ``INVx4``). On ``1f37636`` ten are over 320 ps, the worst at 403.4 ps (``m_axi_araddr_o[15]``), read from the routed database with its extracted parasitics. The requirements set no slew figure at the ports
-   * - Interrupt sweeps around precise traps stop a few cycles after the trap
-     - ``top_irq_trap`` places the external interrupt from 4 cycles before to 3 after the execute cycle of each kind of precise trap, and ``top_irq_trap_alu`` the ALU fault interrupt from 4 before to 4 after, and from 30 to 37 cycles after a divide enters execute. The external sources that a program can time reach the controller at most 4 cycles after the instruction that raises them, so the external interrupt is not swept into the handler's first cycles, and the MAC fault interrupt is not swept at all. The model does not raise ALU_FAULT in ``EVT_IRQ_STATUS``, so the ALU sweep loads ``VSEQ_STATUS`` instead of the interrupt status
-   * - A dropped push meets the external interrupt only from its memory stage
-     - An interrupt taken from 3 cycles before to the execute cycle of a push in the fault cycle delays the push past that cycle, so it then traps on the faulted check in execute instead of being dropped. ``top_irq_trap_alu`` covers both outcomes, but the drop itself meets the external interrupt only in its memory stage and the two cycles after
+   * - Interrupt sweeps around precise traps end 8 cycles after the trap
+     - ``top_irq_trap`` places the external interrupt, ``top_irq_trap_alu`` the ALU fault interrupt and ``top_irq_trap_mac`` the MAC fault interrupt in each cycle from 4 before to 8 after the execute cycle of each kind of precise trap, and the ALU fault interrupt also from 30 to 37 cycles after a divide enters execute. A stale arm reaches the controller at most 4 cycles after the arming store, so from 4 cycles after the trap on the external interrupt comes from MAC_FAULT, enabled in ``EVT_IRQ_EN_CTL``. Later arrivals in the handler and an MRET that meets a newly arrived interrupt are covered only at the handler lengths of these programs. Two or three pending interrupts meet only around a divide, which holds them to its end, and in the ALU fault handler, never at an instruction that traps. The model does not raise ALU_FAULT in ``EVT_IRQ_STATUS``, so ALU_FAULT is not used as an external source and the ALU sweep loads ``VSEQ_STATUS`` instead of the interrupt status
+   * - A dropped push meets the external interrupt only after its execute cycle
+     - An interrupt taken from 3 cycles before to the execute cycle of a push in the fault cycle delays the push past that cycle, so it then traps on the faulted check in execute instead of being dropped. ``top_irq_trap_alu`` covers both outcomes, and the drop meets the external interrupt in each cycle from its memory stage to 7 cycles after it. Only a configuration write is dropped in that sweep, and only in the ALU cluster
