@@ -164,7 +164,9 @@ main:
 # Across misaligned and access faults found in execute
         FAULT_SWEEP load_misaligned, 1
         FAULT_SWEEP store_misaligned, 1
+        FAULT_SWEEP load_reg_misaligned, 1
         FAULT_SWEEP load_itcm, 1
+        FAULT_SWEEP store_unmapped, 1
         FAULT_SWEEP load_byte_reg, 1
 
 # Across ECALL, EBREAK, an illegal instruction and a divide
@@ -188,7 +190,9 @@ main:
         STORE_FAULT_SWEEP store_rejected, 1
         STORE_FAULT_SWEEP load_misaligned, 1
         STORE_FAULT_SWEEP store_misaligned, 1
+        STORE_FAULT_SWEEP load_reg_misaligned, 1
         STORE_FAULT_SWEEP load_itcm, 1
+        STORE_FAULT_SWEEP store_unmapped, 1
         STORE_FAULT_SWEEP load_byte_reg, 1
         STORE_FAULT_SWEEP ecall, 1
         STORE_FAULT_SWEEP ebreak, 1

@@ -65,7 +65,9 @@ irq_trap_mac_\kind\()_\gap:
         \sweep  store_rejected, 1
         \sweep  load_misaligned, 1
         \sweep  store_misaligned, 1
+        \sweep  load_reg_misaligned, 1
         \sweep  load_itcm, 1
+        \sweep  store_unmapped, 1
         \sweep  load_byte_reg, 1
         \sweep  ecall, 1
         \sweep  ebreak, 1
