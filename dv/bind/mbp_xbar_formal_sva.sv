@@ -290,7 +290,9 @@ module mbp_xbar_formal_sva
 
     logic return_match;
 
-    assign return_match = (port_rdata_i[i] == bank_rdata_q[due_bank_q[i][1]]) &&
+    // Case equality, so that a read of a row never written returns its
+    // unknown value without a false failure
+    assign return_match = (port_rdata_i[i] === bank_rdata_q[due_bank_q[i][1]]) &&
         (port_rcount_i[i] == due_count_q[i][1]);
 
     read_returns_once :
