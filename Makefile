@@ -89,7 +89,7 @@ LEC_DIR     = $(PNR_DIR)/lec
 
 include $(ROOT)/tools/tools.mk
 
-.PHONY: all lint elab test test-sim test-verilator model-test coverage model mutants mutants-draw synth gls pnr lec versions clean \
+.PHONY: all lint elab test test-sim test-verilator model-test coverage model equiv-base mutants mutants-draw synth gls pnr lec versions clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -222,6 +222,15 @@ $(addprefix formal-,$(FORMAL_RUNS)): formal-%:
 	else \
 	    echo fail > $(FORMAL_DIR)/$*.result; \
 	fi
+
+# ----------------------------------------------------------------------------
+# Equivalence of the ALU cluster with a release, outside CI
+# ----------------------------------------------------------------------------
+
+BASE ?= v1.0
+
+equiv-base:
+	cd $(ROOT) && bash dv/formal/equiv_base.sh $(BASE) $(BUILD_DIR)/equiv
 
 # ----------------------------------------------------------------------------
 # Mutants
