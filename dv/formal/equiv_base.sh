@@ -74,8 +74,8 @@ git -C "${repo_root}" rev-parse "${base_rev}" > "${build_dir}/base.rev"
 # Netlists
 # ----------------------------------------------------------------------------
 # Every register starts at zero in both copies and the wrapper resets the
-# first cycle. Undefined bits are set to zero before any optimization, so
-# neither copy picks a value of its own for them.
+# first cycle. Undefined bits, such as a select past the end of a vector,
+# become zero before and after optimization.
 netlist() {
   local side="$1" root="$2"
   local script="${build_dir}/${side}.ys"
@@ -95,6 +95,7 @@ opt -fast
 techmap
 opt -fast
 dffunmap
+setundef -zero
 aigmap
 opt_clean
 stat
