@@ -991,6 +991,70 @@ sequencer and the load path and the datapath.
      - 0, 0, 0
      - pass (exit 0)
 
+The ALU cluster shares the sequencer and the load path with the MAC
+cluster, and the radix-4 work changed both: ``mbp_vseq``,
+``mbp_vseq_decode``, ``mbp_vseq_step``, ``mbp_vseq_regs``, ``mbp_vlsu``
+and the packages ``mbp_pkg`` and ``mbp_vseq_pkg``. The cluster's own
+file, the datapath ``mbp_calu`` and the retire calendar are unchanged.
+``make equiv-base BASE=v1.0`` proves the whole cluster, as ``mbp_top``
+instantiates it (``IS_MAC`` 0 and the ALU latencies in the sequencer, 8
+lanes and ``MAC_OPERANDS`` 0 in the load path), sequentially equivalent
+to the cluster of release 1.0. Every output is equal in every cycle from
+reset, for any inputs and any number of cycles.
+
+Each version is read by Yosys through a wrapper with flat ports
+(``dv/formal/mbp_alu_equiv_top.sv``), flattened with its memories turned
+into registers, and written as an AIG. ABC's ``dsec`` pairs the inputs and
+outputs by name and proves the miter by induction over register
+correspondence. The equivalence check of the flow compares a netlist with
+its RTL and has no mode for two RTL versions, so it is not used here. The
+proof holds under the conditions below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Condition
+     - Setting
+   * - Start state
+     - Every register is zero in both copies, including those without a reset (the vector queue's entries, the lane operands and the datapath's stages and buffers)
+   * - Reset
+     - ``rst_ni`` is forced low in the first cycle and is a free input afterwards
+   * - Inputs
+     - Free and shared by both copies, with no protocol assumed
+   * - Outputs
+     - All 618 output bits compared in every cycle, data included
+
+The registers that the radix-4 work added are absent from the ALU
+instance or fold away. The retire flags of ``mbp_vseq_step`` and the
+holding registers of the load path are built only in the MAC instance, and
+``bfly4_q`` of the step unit holds zero with ``IS_MAC`` 0. Both copies hold
+9,625 register bits with the same register names, and the proof merges
+every one with its counterpart or a constant. The run on the RTL of commit
+``90e27a6``, while other jobs loaded the machine, gave the figures below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Figure
+     - Value
+   * - AND nodes, release 1.0 and ``90e27a6``
+     - 367,570 and 367,625
+   * - Result
+     - equivalent (a proof, not a bound)
+   * - Proof time (``dsec``)
+     - 21 s
+   * - Run time of ``make equiv-base``
+     - 3 min 29 s
+
+To show that the check can fail, a copy of the RTL in which the ALU page
+reads ``VSEQ_CTRL`` as 1 was compared, and ``dsec`` reported the
+difference in frame 2 after 295 s. The units outside the cluster that the
+radix-4 work changed (the address generators and the crossbar's rate rule
+for paired streams, and the controller's decode) are not part of this
+proof.
+
 Misses
 ======
 

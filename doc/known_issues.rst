@@ -56,8 +56,8 @@ found by a test, a probe or by reading the design, each with its reason.
      - An operation without stores (SEARCH, or CMAC and MAG2 without dumps) can retire before an earlier operation that stores, because it retires at its last accumulator update. A MAG2 of one step right behind a CMUL of one step retires one cycle before it, and one right behind a CMAC or MAG2 whose last step completes a dump period up to three cycles before it, so ``VSEQ_RETIRED`` can count the younger operation first. The retire log of ``top_mac_random_2`` holds two such pairs, and the model predicts both. A poll of ``VSEQ_RETIRED`` sees the count one cycle after it moves, and by the controller timing the ownership command that such a poll releases takes effect several cycles later, after the overtaken results have landed. This was worked out from the timing tables and no test hands over a bank in that window. Behind a BFLY4, whose results come two cycles later, an operation is held at its start until it cannot retire first
    * - The MAC datapath test never cuts a BFLY4
      - ``mac_datapath`` runs without faults, so the radix-4 butterflies that a fault leaves in the load path and the datapath are checked only by the top-level fault tests
-   * - The ALU sequencer is not proved unchanged by the radix-4 work
-     - The sequencer module serves both clusters, and the radix-4 work changed it. A bounded equivalence check of the ALU instance before and after the change found one difference (the rate of a descriptor in the new paired mode reached a field of the ALU step record), which was fixed. The check run again to 12 and 14 cycles did not finish, so it is undecided. Every test of the ALU cluster passes on the changed RTL
+   * - The ALU cluster is proved unchanged only from a zero start state
+     - ``make equiv-base BASE=v1.0`` proves the ALU cluster, whose sequencer and load path the radix-4 work changed, equivalent to release 1.0 at every output from reset, unbounded (Marbach-BBP Implementation, section Radix-4 Datapath). Registers without a reset start at zero in both copies, so other equal start values are not proved. The units outside the cluster that the radix-4 work changed (the address generators, the crossbar's rate rule for paired streams and the controller's decode) are not part of the proof. An earlier bounded check had found the rate of a paired descriptor in a field of the ALU step record, which was fixed before this proof
    * - The minimal build with BFLY4 misses the clock in the controller
      - ``make synth SYNTH_BUILD=min`` on commit ``c171120`` gives -73.6 ps (9 failing endpoints) from the controller's register-bus request to ``mtval`` of the memory stage, a path that met with +159.4 ps in the release run. The controller changed only in its operation decode, and this path has moved by more than 200 ps between runs of other RTL. No fix was tried yet. The default build meets with +119.1 ps
    * - The whole block with BFLY4 was not laid out
