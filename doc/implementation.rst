@@ -1048,9 +1048,14 @@ every one with its counterpart or a constant. The run on the RTL of commit
    * - Run time of ``make equiv-base``
      - 3 min 29 s
 
-To show that the check can fail, a copy of the RTL in which the ALU page
-reads ``VSEQ_CTRL`` as 1 was compared, and ``dsec`` reported the
-difference in frame 2 after 295 s. The units outside the cluster that the
+To show that the check can fail, copies of the RTL with a planted fault
+were compared. A copy in which the ALU page reads ``VSEQ_CTRL`` as 1 was
+reported different in frame 2 after 295 s. A copy in which the ALU
+sequencer accepts a paired stream without a fault, and one in which its
+store path stays closed for a fourth cycle after a fault, were undecided
+after 1,500 s and 2,400 s. Each of the three fails the target, but
+``dsec`` gives no trace, and an undecided run does not say whether the
+copies differ at all. The units outside the cluster that the
 radix-4 work changed (the address generators and the crossbar's rate rule
 for paired streams, and the controller's decode) are not part of this
 proof.

@@ -57,7 +57,7 @@ found by a test, a probe or by reading the design, each with its reason.
    * - The MAC datapath test never cuts a BFLY4
      - ``mac_datapath`` runs without faults, so the radix-4 butterflies that a fault leaves in the load path and the datapath are checked only by the top-level fault tests
    * - The ALU cluster is proved unchanged only from a zero start state
-     - ``make equiv-base BASE=v1.0`` proves the ALU cluster, whose sequencer and load path the radix-4 work changed, equivalent to release 1.0 at every output from reset, unbounded (Marbach-BBP Implementation, section Radix-4 Datapath). Registers without a reset start at zero in both copies, so other equal start values are not proved. The units outside the cluster that the radix-4 work changed (the address generators, the crossbar's rate rule for paired streams and the controller's decode) are not part of the proof. An earlier bounded check had found the rate of a paired descriptor in a field of the ALU step record, which was fixed before this proof
+     - ``make equiv-base BASE=v1.0`` proves the ALU cluster, whose sequencer and load path the radix-4 work changed, equivalent to release 1.0 at every output from reset, unbounded (Marbach-BBP Implementation, section Radix-4 Datapath). Registers without a reset start at zero in both copies, so other equal start values are not proved. The units outside the cluster that the radix-4 work changed (the address generators, the crossbar's rate rule for paired streams and the controller's decode) are not part of the proof. An earlier bounded check had found the rate of a paired descriptor in a field of the ALU step record, which was fixed before this proof. A planted fault deep in a run leaves the check undecided rather than giving a trace (two of three planted faults), so a failing run has to be traced by a bounded search of its own
    * - The minimal build with BFLY4 misses the clock in the controller
      - ``make synth SYNTH_BUILD=min`` on commit ``c171120`` gives -73.6 ps (9 failing endpoints) from the controller's register-bus request to ``mtval`` of the memory stage, a path that met with +159.4 ps in the release run. The controller changed only in its operation decode, and this path has moved by more than 200 ps between runs of other RTL. No fix was tried yet. The default build meets with +119.1 ps
    * - The whole block with BFLY4 was not laid out
