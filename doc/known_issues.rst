@@ -59,7 +59,7 @@ found by a test, a probe or by reading the design, each with its reason.
    * - The MAC datapath test never cuts a BFLY4
      - ``mac_datapath`` runs without faults, so the radix-4 butterflies that a fault leaves in the load path and the datapath are checked only by the top-level fault tests
    * - The ALU cluster is proved unchanged only from a zero start state
-     - ``make equiv-base BASE=v1.0`` proves the ALU cluster, whose sequencer and load path the radix-4 work changed, equivalent to release 1.0 at every output from reset, unbounded (Marbach-BBP Implementation, section Radix-4 Datapath). Registers without a reset start at zero in both copies, so other equal start values are not proved. The units outside the cluster that the radix-4 work changed (the address generators, the crossbar's rate rule for paired streams and the controller's decode) are not part of the proof. An earlier bounded check had found the rate of a paired descriptor in a field of the ALU step record, which was fixed before this proof
+     - ``make equiv-base BASE=v1.0`` proves the ALU cluster, whose sequencer and load path the radix-4 work changed, equivalent to release 1.0 at every output from reset, unbounded (Marbach-BBP Implementation, section Radix-4 Datapath). Registers without a reset start at zero in both copies, so other equal start values are not proved. The units outside the cluster that the radix-4 work changed (the address generators, the crossbar's rate rule for paired streams and the controller's decode) are not part of the proof. An earlier bounded check had found the rate of a paired descriptor in a field of the ALU step record, which was fixed before this proof. A planted fault deep in a run leaves the check undecided rather than giving a trace (two of three planted faults), so a failing run has to be traced by a bounded search of its own
    * - The whole block with BFLY4 meets setup only after a repair on extracted wires
      - ``make pnr PNR_UNIT=mbp_top PNR_CORES=3`` was run twice on the RTL of commit ``90e27a6``, which is that of ``c171120``. With the release settings it routed with no DRC violation and no pin over the slew, capacitance or fan-out limit (worst slew 228.8 ps against 320 ps) and hold +11.0 ps, but setup failed by 8.3 ps (5 endpoints) at the crossbar's write counters, on paths from ``rst_ni`` through a chain of 30 OR gates. With the repair on extracted wires after detailed route it passes every check, with setup +6.7 ps and hold +25.8 ps. On the final RTL of commit ``1f37636`` the layout with the repair passes every check with setup +6.2 ps (``rst_ni`` to the crossbar's read counters, the same chain) and hold +23.2 ps. ``make lec PNR_UNIT=mbp_top LEC_WALL=7200`` proved all three routed netlists equal (exit 0, each in about 5 minutes). The slew violations of the release runs did not occur on this RTL, so the repair was not seen to mend slew violations. The setup margin is thin and rests on the repair. The synchronous reset enters the block with 40% of the period taken by the port budget, and synthesis places it ahead of the counters' carry chains
    * - Output ports have no slew limit
