@@ -67,12 +67,11 @@ module mbp_vseq
     head_q <= pop ? next_head : stay_head;
   end
 
-  // The entry at the write pointer takes the issue stage's word in every
-  // cycle, pushed or not. That entry holds nothing live (in a full queue it
-  // is the head, which is read from head_q), and the late push and the start
-  // decision stay off the entry enables.
+  // A refused push still writes the entry at the write pointer. That entry
+  // holds nothing live (in a full queue it is the head, which is read from
+  // head_q), and the start decision is kept out of the entry enables.
   always_ff @(posedge clk_i) begin
-    queue_q[wr_q] <= vq.instr;
+    if (vq.push) queue_q[wr_q] <= vq.instr;
   end
 
   always_ff @(posedge clk_i) begin
