@@ -26,6 +26,8 @@ bind mbp_ctl mbp_ctl_chk u_ctl_chk (
     .irq_take_i      (irq_take),
     .ex_div_i        (ex_decoded_q.is_div),
     .vec_wait_i      (vec_wait),
+    .ex_vec_i        (ex_decoded_q.is_vec),
+    .ex_vec_mac_i    (ex_decoded_q.vec_mac),
     .ex_jump_taken_i (jump),
     .ex_mret_i       (ex_decoded_q.is_mret),
     .ex_wfi_i        (ex_decoded_q.is_wfi),

@@ -33,6 +33,8 @@ module mbp_ctl_chk
     input logic            irq_take_i,
     input logic            ex_div_i,
     input logic            vec_wait_i,
+    input logic            ex_vec_i,
+    input logic            ex_vec_mac_i,
     input logic            ex_jump_taken_i,
     input logic            ex_mret_i,
     input logic            ex_wfi_i,
@@ -164,6 +166,11 @@ module mbp_ctl_chk
 
   a_wfi_decision :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ex_valid_i |-> wfi_enter_i === wfi_full);
+
+  a_push_decision :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ex_valid_i |-> alu_push_i === (ex_ok_i && ex_vec_i && !ex_vec_mac_i) &&
+      mac_push_i === (ex_ok_i && ex_vec_i && ex_vec_mac_i));
 
   a_trap_flushes_ex :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mem_trap_i |=> !mem_valid_i || mem_exception_i);

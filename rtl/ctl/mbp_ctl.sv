@@ -130,6 +130,7 @@ module mbp_ctl
   logic                                      vec_length_bad;
   logic                                      vec_shift_bad;
   logic                                      vec_illegal;
+  logic                                      vec_push;
   logic                                      vec_wait;
   vinstr_t                                   vec_instr;
 
@@ -536,6 +537,12 @@ module mbp_ctl
   assign vec_illegal = ex_decoded_q.is_vec && (vec_length_bad || vec_shift_bad || vq_faulted);
   assign vec_wait = ex_decoded_q.is_vec && !vec_illegal && vq_full;
 
+  // A vector instruction never raises the load, store, jump, ECALL or EBREAK
+  // traps, so the push leaves them out and forwarded load data reaches it
+  // through the length check alone
+  assign vec_push = ex_valid_q && ex_decoded_q.is_vec && !irq_due && !ex_fault_q &&
+      !ex_decoded_q.illegal && !vec_illegal && !vq_full && !mem_trap;
+
   always_comb begin
     vec_instr         = '0;
     vec_instr.pc      = ex_pc_q[ITCM_AW-1:0];
@@ -549,8 +556,8 @@ module mbp_ctl
 
   assign alu_vq.instr = vec_instr;
   assign mac_vq.instr = vec_instr;
-  assign alu_vq.push  = ex_ok && ex_decoded_q.is_vec && !ex_decoded_q.vec_mac;
-  assign mac_vq.push  = ex_ok && ex_decoded_q.is_vec && ex_decoded_q.vec_mac;
+  assign alu_vq.push  = vec_push && !ex_decoded_q.vec_mac;
+  assign mac_vq.push  = vec_push && ex_decoded_q.vec_mac;
 
   // ==========================================================================
   // Execute: exceptions, interrupts and hold
