@@ -69,9 +69,11 @@ module mbp_vseq
 
   // A refused push still writes the entry at the write pointer. That entry
   // holds nothing live (in a full queue it is the head, which is read from
-  // head_q), and the start decision is kept out of the entry enables.
+  // head_q), and the start decision is kept out of the entry enables. The
+  // MAC queue writes it in every cycle, pushed or not, so the late push stays
+  // off its enables too.
   always_ff @(posedge clk_i) begin
-    if (vq.push) queue_q[wr_q] <= vq.instr;
+    if (IS_MAC || vq.push) queue_q[wr_q] <= vq.instr;
   end
 
   always_ff @(posedge clk_i) begin
