@@ -1207,19 +1207,24 @@ a change anywhere in the block moves the margins of units that did not
 change. The runs on the merged RTL missed in the controller, the ALU
 sequencer and the front end in turn, each time on paths through one or
 two gates that drive 75 to 122 register enables without buffers (about
-500 to 640 ps on those gates alone). Four changes took the late signals
+500 to 640 ps on those gates alone). Five changes took the late signals
 off such enables, each without a change of behaviour at the ports:
 
 * ``irq_take`` no longer waits for the trap in MEM, which flushes EX
   anyway, so the register-bus error stays off the MEM trap registers.
 * The sequencer checks the start rule for both registered heads and picks
   the answer with ``popped_q`` last.
-* The sequencer queue writes the issue word into its free entry at the
-  write pointer in every cycle, so the push stays off the entry enables.
-  That entry is never read before a push makes it live.
 * The first multiplier stage takes every multiply in EX, and MRET reaches
   the CSRs through the request that leaves out the address and length
   checks, so forwarded load data reaches neither enable.
+* The vector push leaves out the load, store, jump, ECALL and EBREAK
+  checks, which a vector instruction never raises. The controller's
+  checker asserts that the push equals the full decision.
+* The MAC sequencer's queue writes the issue word into its free entry at
+  the write pointer in every cycle, so the push stays off the entry
+  enables. That entry is never read before a push makes it live. The ALU
+  sequencer keeps the write on a push, because the same change there left
+  the equivalence check with release 1.0 undecided (below).
 
 A maximum fan-out in the constraints (24, 48 and 64 loads, tried with
 ``make synth`` on copies of the SDC) made the front end's filter miss by
@@ -1247,12 +1252,18 @@ where both were run.
      - +142.8 ps
      - -106.6 ps (controller, load data through MRET to ``mtval``)
    * - ``1f37636`` (multiplier and MRET enables)
-     - +69.9 ps (``mbp_cmac`` dump), 0 failing
-     - +139.3 ps (ALU sequencer), 0 failing
+     - +69.9 ps (``mbp_cmac`` dump)
+     - +139.3 ps (ALU sequencer)
+   * - ``bc61e84`` (push without the trap checks, both queues written on a push)
+     - -11.4 ps (controller, a decode bit to ``mem_result_q``)
+     - +45.8 ps (controller)
+   * - ``bea01db`` (MAC queue entry write)
+     - +185.9 ps (front end), 0 failing
+     - +116.5 ps (``mbp_cmac`` dump), 0 failing
 
-On ``1f37636`` the default build has 336,890 cells and 48,501 registers,
-and the minimal build 189,341 cells and 28,879 registers. The controller
-meets with +126.7 ps and +168.4 ps. The figures of the release and of the
+On ``bea01db`` the default build has 336,812 cells and 48,505 registers,
+and the minimal build 189,032 cells and 28,882 registers. The controller
+meets with +218.0 ps and +117.1 ps. The figures of the release and of the
 merged block are not a bound on the next change, which can move any of
 them by the amounts above.
 

@@ -19,7 +19,7 @@ found by a test, a probe or by reading the design, each with its reason.
    * - Item
      - Reason
    * - Synthesis margins move from run to run
-     - ``make synth`` and ``make synth SYNTH_BUILD=min`` meet 2.713 ns in every unit at commit ``e33cf69`` (worst slack +60.0 ps and +129.6 ps) and on the block with BFLY4 at ``1f37636`` (+69.9 ps and +139.3 ps). Synthesis gives the same netlist for the same inputs, but a change in one unit moves the margins of others by up to about 250 ps. During the BFLY4 closure the controller, the ALU and MAC sequencers and the front end each missed in one run (worst -106.6 ps) on paths through unbuffered enables of 75 to 122 loads, and four changes without effect at the ports closed them (Marbach-BBP Implementation, section Radix-4 Datapath). A maximum fan-out in the constraints made the front end miss by up to 257.6 ps and was not taken. The next change of any unit can bring such a miss back. The layouts, which buffer every net, are the figures that count
+     - ``make synth`` and ``make synth SYNTH_BUILD=min`` meet 2.713 ns in every unit at commit ``e33cf69`` (worst slack +60.0 ps and +129.6 ps) and on the block with BFLY4 at ``bea01db`` (+185.9 ps and +116.5 ps). Synthesis gives the same netlist for the same inputs, but a change in one unit moves the margins of others by up to about 250 ps. During the BFLY4 closure the controller, the ALU and MAC sequencers and the front end each missed in one run (worst -106.6 ps) on paths through unbuffered enables of 75 to 122 loads, and five changes without effect at the ports closed them (Marbach-BBP Implementation, section Radix-4 Datapath). A maximum fan-out in the constraints made the front end miss by up to 257.6 ps and was not taken. The next change of any unit can bring such a miss back. The layouts, which buffer every net, are the figures that count
    * - The release whole-block layout misses the slew check and is not proved equal
      - On the release RTL ``make pnr PNR_UNIT=mbp_top`` routes the whole default build with no DRC violation and positive setup and hold slack at both corners, but leaves 136 pins over the slew limit (worst 449 ps against 320 ps) after two runs, and the equivalence check of its routed netlist had not decided. The release is signed off on the 13 unit layouts, which pass every check and are proved equal to their RTL. ``mbp_top`` itself, 110 cells of glue, lies only in the whole-block layout. On the RTL with BFLY4 the whole block passes every check and is proved equal (row of the whole block with BFLY4), but the release RTL was not laid out again. Hold margins of ``mbp_dma_host`` (+2.0 ps) and ``mbp_dma_mbx`` (+4.7 ps) are thin
    * - Gate-level run without delays or bound checks
