@@ -1065,6 +1065,14 @@ every one with its counterpart or a constant. The run on the RTL of commit
    * - Run time of ``make equiv-base``
      - 3 min 29 s
 
+The check was run again on the final RTL of commit ``bea01db``, with the
+start pick and the push change of the timing closure below, and proved the
+cluster equivalent to release 1.0 again (``dsec`` 76 s, ``make
+equiv-base`` 6 min on a loaded machine). The same change of the queue write
+in the ALU sequencer, tried on commit ``1f37636``, left 19,047 registers
+unmatched, and ``dsec`` had not decided after 16 minutes of fraiging, when
+the run was stopped. That change was therefore kept to the MAC sequencer.
+
 To show that the check can fail, copies of the RTL with a planted fault
 were compared. A copy in which the ALU page reads ``VSEQ_CTRL`` as 1 was
 reported different in frame 2 after 295 s. A copy in which the ALU
