@@ -138,8 +138,9 @@ mutants` runs the mutant table, `make formal` runs the proofs, `make
 coverage` measures line, branch and cover point coverage, `make model` runs
 the ownership models, `make synth` and `make pnr` run synthesis and the
 layout flow, `make lec` checks a routed unit against its RTL by
-equivalence, and `make gls` runs top-level tests on the synthesized netlist
-from unknown state. `.ci/run` installs what the flow needs, starts `make
+equivalence, `make gls` runs top-level tests on the synthesized netlist
+from unknown state, and `make equiv-base BASE=v1.0` proves the ALU cluster
+sequentially equivalent to that of release 1.0. `.ci/run` installs what the flow needs, starts `make
 coverage` with the coverage gate on and runs `make lint test elab mutants
 formal` in turn beside it, and prints the time of each stage. The tools
 that run each step, and their versions, are listed in
