@@ -14,39 +14,18 @@
 # interrupt is due 4 cycles after the arm's execute cycle. Gap g puts the
 # instruction under test in execute 1 + g cycles after the arm, and the
 # interrupt arrives 3 - g cycles from that execute cycle.
-        .macro  ARRIVAL kind, gap, traps
-        sw      s10, 0(s9)
-        FILL    \gap
-irq_trap_ext_\kind\()_\gap:
-        UNDER_\kind
-        FILL    AFTER
-        SETTLE  \kind
-        .set    TRAPS, TRAPS + \traps
-        .set    INTERRUPTS, INTERRUPTS + 1
-        .endm
-
+#
 # MAC_FAULT reaches the controller later than a stale arm can. The COPY's
 # first store, to bank 5, is refused, so the interrupt is due 14 cycles after
 # the COPY's execute cycle. Gap g puts the instruction under test in execute
 # g - 9 cycles after the COPY, and the interrupt arrives 23 - g cycles from
 # that execute cycle. The longer tail keeps the next COPY clear of the fault.
-        .macro  LATE_ARRIVAL kind, gap, traps
-        VMAC    MOP_COPY, 0
-        FILL    \gap - 10
-irq_trap_ext_\kind\()_\gap:
-        UNDER_\kind
-        FILL    AFTER + 4
-        SETTLE  \kind
-        .set    TRAPS, TRAPS + \traps
-        .set    INTERRUPTS, INTERRUPTS + 1
-        .endm
-
         .macro  SWEEP kind, traps
         .irp    gap, 0, 1, 2, 3, 4, 5, 6, 7
-        ARRIVAL \kind, \gap, \traps
+        ARRIVAL stale, irq_trap_ext, \kind, \gap, \traps
         .endr
         .irp    gap, 15, 16, 17, 18, 19
-        LATE_ARRIVAL \kind, \gap, \traps
+        ARRIVAL copy, irq_trap_ext, \kind, \gap, \traps, lead=10, tail=4
         .endr
         .endm
 
@@ -68,36 +47,8 @@ main:
         VMCFG   CFG_S0, DESC0(0, 5, LINEAR, 1)
         li      a0, 256
         li      a1, 0
-        li      t0, MBP_EVT_IRQ_EN_CTL
-        li      t1, MBP_IRQ_TRIG_STALE | MBP_IRQ_MAC_FAULT
-        sw      t1, 0(t0)
-        li      t0, MIE_MEIE
-        csrw    mie, t0
-        csrsi   mstatus, MSTATUS_MIE
-
-# Refused register accesses, found in the memory stage
-        SWEEP   load_refused, 1
-        SWEEP   load_unmapped, 1
-        SWEEP   store_refused, 1
-        SWEEP   store_rejected, 1
-
-# Misaligned and access faults, found in execute
-        SWEEP   load_misaligned, 1
-        SWEEP   store_misaligned, 1
-        SWEEP   load_reg_misaligned, 1
-        SWEEP   load_itcm, 1
-        SWEEP   store_unmapped, 1
-        SWEEP   load_byte_reg, 1
-
-# ECALL, EBREAK, illegal instruction and a divide
-        SWEEP   ecall, 1
-        SWEEP   ebreak, 1
-        SWEEP   illegal, 1
-        SWEEP   divide, 0
-
-# Accepted register load and store
-        SWEEP   load_accepted, 0
-        SWEEP   store_accepted, 0
+        ENABLE_INTERRUPTS MBP_IRQ_TRIG_STALE | MBP_IRQ_MAC_FAULT, MIE_MEIE
+        ALL_KINDS SWEEP, load_accepted
 
         CHECK_LOG
         FINAL_CHECKS
@@ -112,12 +63,8 @@ main:
 # sources and the MAC fault, and returns to the interrupted instruction.
         .balign 4
 handler:
-        LOG_ENTRY
-        bltz    t3, 1f
-        addi    t4, t4, 4
-        csrw    mepc, t4
-        mret
-1:      li      t4, MBP_IRQ_TRIG_STALE | MBP_IRQ_MAC_FAULT
+        HANDLER_ENTRY
+        li      t4, MBP_IRQ_TRIG_STALE | MBP_IRQ_MAC_FAULT
         sw      t4, 0(s11)
         CLEAR_FAULT MBP_VMAC_BASE
         mret

@@ -17,20 +17,9 @@
 # first read. The cluster is faulted from 5 cycles after the THR's execute
 # cycle, so gap g makes the interrupt arrive 4 - g cycles from the execute
 # cycle of the instruction under test.
-        .macro  FAULT_ARRIVAL kind, gap, traps
-        VALU    OP_THR, LM_ONE
-        FILL    \gap
-irq_trap_alu_\kind\()_\gap:
-        UNDER_\kind
-        FILL    AFTER
-        SETTLE  \kind
-        .set    TRAPS, TRAPS + \traps
-        .set    INTERRUPTS, INTERRUPTS + 1
-        .endm
-
         .macro  FAULT_SWEEP kind, traps
         .irp    gap, 0, 1, 2, 3, 4, 5, 6, 7, 8
-        FAULT_ARRIVAL \kind, \gap, \traps
+        ARRIVAL thr, irq_trap_alu, \kind, \gap, \traps
         .endr
         .endm
 
@@ -38,20 +27,9 @@ irq_trap_alu_\kind\()_\gap:
 # comes later than a refused read can make it. Gap g puts the instruction
 # under test in execute g - 19 cycles after the THR, and the interrupt arrives
 # 30 - g cycles from it.
-        .macro  STORE_FAULT_ARRIVAL kind, gap, traps
-        VALU    OP_THR, LM_ONE
-        FILL    \gap - 20
-irq_trap_alu_\kind\()_\gap:
-        UNDER_\kind
-        FILL    AFTER + 4
-        SETTLE  \kind
-        .set    TRAPS, TRAPS + \traps
-        .set    INTERRUPTS, INTERRUPTS + 1
-        .endm
-
         .macro  STORE_FAULT_SWEEP kind, traps
         .irp    gap, 22, 23, 24, 25
-        STORE_FAULT_ARRIVAL \kind, \gap, \traps
+        ARRIVAL thr, irq_trap_alu, \kind, \gap, \traps, lead=20, tail=4
         .endr
         .endm
 
@@ -59,10 +37,7 @@ irq_trap_alu_\kind\()_\gap:
 # that the fault comes 30 to 37 cycles after the divide enters execute. The
 # descriptors of banks 1 and 0 are in t0 and t1, the length in t2.
         .macro  LATE_ARRIVAL gap
-        .insn r 0x0b, 1, CFG_A0, x0, t0, x0
-        .word   (OP_THR << 25) | (11 << 20) | (7 << 15) | 0x0b
-        .insn r 0x0b, 1, CFG_A0, x0, t1, x0
-        VALU    OP_THR, LM_ONE
+        HOLD_BACK thr, t0, t1
         FILL    \gap
 irq_trap_alu_divide_end_\gap:
         UNDER_divide
@@ -127,13 +102,7 @@ main:
         csrw    mtvec, t0
 
 # One THR on loaded samples, so that the retire log is compared as well
-        OWN     MBP_OWN_CLAIM, 1, 0, MBP_OWNER_DMA
-        OWN     MBP_OWN_CLAIM, 2, 0, MBP_OWNER_ALU
-        OWN     MBP_OWN_CLAIM, 4, 0, MBP_OWNER_DMA
-        DMA_RUN LOAD_LIST, 5
-        OWN     MBP_OWN_TRANSFER, 1, MBP_OWNER_DMA, MBP_OWNER_ALU
-        OWN     MBP_OWN_TRANSFER, 4, MBP_OWNER_DMA, MBP_OWNER_MAC
-        VMCFG   CFG_A0, DESC0(0, 4, LINEAR, 1)
+        LOAD_BANKS 2, MBP_OWNER_ALU
         VMCFG   CFG_S0, DESC0(0, 5, LINEAR, 1)
         VCFG    CFG_A0, DESC0(0, 1, LINEAR, 1)
         VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
@@ -148,58 +117,17 @@ main:
         li      a1, 0
         UNDER_SETUP
         STALE_SETUP
-        li      t0, MBP_EVT_IRQ_EN_CTL
-        li      t1, MBP_IRQ_TRIG_STALE | MBP_IRQ_C2H_BELL | MBP_IRQ_MAC_FAULT
-        sw      t1, 0(t0)
-        li      t0, MIE_ALU_FAULT | MIE_MEIE
-        csrw    mie, t0
-        csrsi   mstatus, MSTATUS_MIE
+        ENABLE_INTERRUPTS MBP_IRQ_TRIG_STALE | MBP_IRQ_C2H_BELL | MBP_IRQ_MAC_FAULT, MIE_ALU_FAULT | MIE_MEIE
 
-# Fault interrupt across refused register accesses
-        FAULT_SWEEP load_refused, 1
-        FAULT_SWEEP load_unmapped, 1
-        FAULT_SWEEP store_refused, 1
-        FAULT_SWEEP store_rejected, 1
-
-# Across misaligned and access faults found in execute
-        FAULT_SWEEP load_misaligned, 1
-        FAULT_SWEEP store_misaligned, 1
-        FAULT_SWEEP load_reg_misaligned, 1
-        FAULT_SWEEP load_itcm, 1
-        FAULT_SWEEP store_unmapped, 1
-        FAULT_SWEEP load_byte_reg, 1
-
-# Across ECALL, EBREAK, an illegal instruction and a divide
-        FAULT_SWEEP ecall, 1
-        FAULT_SWEEP ebreak, 1
-        FAULT_SWEEP illegal, 1
-        FAULT_SWEEP divide, 0
-
-# Beside an accepted load of the fault status and an accepted store
-        FAULT_SWEEP load_fault_status, 0
-        FAULT_SWEEP store_accepted, 0
+# Fault interrupt across every trap
+        ALL_KINDS FAULT_SWEEP
 
 # Refused stores, for the later arrivals
         CHECK_LOG
         RESTART_LOG
         VCFG    CFG_A0, DESC0(0, 1, LINEAR, 1)
         VCFG    CFG_S0, DESC0(0, 0, LINEAR, 1)
-        STORE_FAULT_SWEEP load_refused, 1
-        STORE_FAULT_SWEEP load_unmapped, 1
-        STORE_FAULT_SWEEP store_refused, 1
-        STORE_FAULT_SWEEP store_rejected, 1
-        STORE_FAULT_SWEEP load_misaligned, 1
-        STORE_FAULT_SWEEP store_misaligned, 1
-        STORE_FAULT_SWEEP load_reg_misaligned, 1
-        STORE_FAULT_SWEEP load_itcm, 1
-        STORE_FAULT_SWEEP store_unmapped, 1
-        STORE_FAULT_SWEEP load_byte_reg, 1
-        STORE_FAULT_SWEEP ecall, 1
-        STORE_FAULT_SWEEP ebreak, 1
-        STORE_FAULT_SWEEP illegal, 1
-        STORE_FAULT_SWEEP divide, 0
-        STORE_FAULT_SWEEP load_fault_status, 0
-        STORE_FAULT_SWEEP store_accepted, 0
+        ALL_KINDS STORE_FAULT_SWEEP
         VCFG    CFG_A0, DESC0(0, 0, LINEAR, 1)
         VCFG    CFG_S0, DESC0(0, 2, LINEAR, 1)
         CHECK_LOG
@@ -236,25 +164,15 @@ main:
 # until the status shows it cleared.
         .balign 4
 handler:
-        LOG_ENTRY
-        bltz    t3, 1f
-        addi    t4, t4, 4
-        csrw    mepc, t4
-        mret
-1:      slli    t4, t3, 1
+        HANDLER_ENTRY
+        slli    t4, t3, 1
         li      t5, 0x10 << 1
         bgeu    t4, t5, 2f
         li      t4, MBP_IRQ_TRIG_STALE | MBP_IRQ_C2H_BELL | MBP_IRQ_MAC_FAULT
         sw      t4, 0(s11)
         CLEAR_FAULT MBP_VMAC_BASE
         mret
-2:      li      t4, MBP_VSEQ_CTRL(MBP_VALU_BASE)
-        li      t5, MBP_VSEQ_CTRL_CLEAR
-        sw      t5, 0(t4)
-        li      t4, MBP_VSEQ_STATUS(MBP_VALU_BASE)
-3:      lw      t5, 0(t4)
-        andi    t5, t5, MBP_VSEQ_STATUS_FAULT
-        bnez    t5, 3b
+2:      CLEAR_FAULT MBP_VALU_BASE
         mret
 
         .bss

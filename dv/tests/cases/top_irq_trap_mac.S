@@ -21,60 +21,19 @@
 # A COPY from bank 3, which the MAC cluster does not own, is refused at its
 # first read. Gap g puts the instruction under test in execute 1 + g cycles
 # after the COPY, and the interrupt arrives 4 - g cycles from it.
-        .macro  READ_ARRIVAL kind, gap, traps
-        VMAC    MOP_COPY, 0
-        FILL    \gap
-irq_trap_mac_\kind\()_\gap:
-        UNDER_\kind
-        FILL    AFTER + 4
-        SETTLE  \kind
-        .set    TRAPS, TRAPS + \traps
-        .set    INTERRUPTS, INTERRUPTS + 1
+        .macro  READ_SWEEP kind, traps
+        .irp    gap, 0, 1, 2, 3, 4, 5, 6, 7, 8
+        ARRIVAL copy, irq_trap_mac, \kind, \gap, \traps, tail=4
+        .endr
         .endm
 
 # A COPY from bank 4 into bank 5 is refused at its first store, later than
 # a refused read. Gap g puts the instruction under test in execute g - 19
 # cycles after the COPY, and the interrupt arrives 32 - g cycles from it.
-        .macro  STORE_ARRIVAL kind, gap, traps
-        VMAC    MOP_COPY, 0
-        FILL    \gap - 20
-irq_trap_mac_\kind\()_\gap:
-        UNDER_\kind
-        FILL    AFTER + 4
-        SETTLE  \kind
-        .set    TRAPS, TRAPS + \traps
-        .set    INTERRUPTS, INTERRUPTS + 1
-        .endm
-
-        .macro  READ_SWEEP kind, traps
-        .irp    gap, 0, 1, 2, 3, 4, 5, 6, 7, 8
-        READ_ARRIVAL \kind, \gap, \traps
-        .endr
-        .endm
-
         .macro  STORE_SWEEP kind, traps
         .irp    gap, 24, 25, 26, 27
-        STORE_ARRIVAL \kind, \gap, \traps
+        ARRIVAL copy, irq_trap_mac, \kind, \gap, \traps, lead=20, tail=4
         .endr
-        .endm
-
-        .macro  ALL_KINDS sweep
-        \sweep  load_refused, 1
-        \sweep  load_unmapped, 1
-        \sweep  store_refused, 1
-        \sweep  store_rejected, 1
-        \sweep  load_misaligned, 1
-        \sweep  store_misaligned, 1
-        \sweep  load_reg_misaligned, 1
-        \sweep  load_itcm, 1
-        \sweep  store_unmapped, 1
-        \sweep  load_byte_reg, 1
-        \sweep  ecall, 1
-        \sweep  ebreak, 1
-        \sweep  illegal, 1
-        \sweep  divide, 0
-        \sweep  load_fault_status, 0
-        \sweep  store_accepted, 0
         .endm
 
 # ============================================================================
@@ -89,10 +48,7 @@ irq_trap_mac_\kind\()_\gap:
 # taken after the ALU fault and before the external interrupt. The
 # descriptors of banks 4 and 3 are in t0 and t1, the length in t2.
         .macro  MAC_LATE gap
-        .insn r 0x2b, 1, CFG_A0, x0, t0, x0
-        .word   (MOP_COPY << 25) | (11 << 20) | (7 << 15) | 0x2b
-        .insn r 0x2b, 1, CFG_A0, x0, t1, x0
-        VMAC    MOP_COPY, 0
+        HOLD_BACK copy, t0, t1
         FILL    \gap
         sw      s10, 0(s9)
         VALU    OP_THR, LM_ONE
@@ -110,10 +66,7 @@ irq_trap_mac_alu_pending_\gap:
 # first. The ALU descriptors of banks 1 and 0 are in a5 and s1, and s1 is
 # given back afterwards.
         .macro  ALU_LATE gap
-        .insn r 0x0b, 1, CFG_A0, x0, a5, x0
-        .word   (OP_THR << 25) | (11 << 20) | (7 << 15) | 0x0b
-        .insn r 0x0b, 1, CFG_A0, x0, s1, x0
-        VALU    OP_THR, LM_ONE
+        HOLD_BACK thr, a5, s1
         FILL    \gap
         VMAC    MOP_COPY, 0
 irq_trap_alu_mac_pending_\gap:
@@ -151,13 +104,7 @@ main:
         csrw    mtvec, t0
 
 # One COPY on loaded samples, so that the retire log is compared as well
-        OWN     MBP_OWN_CLAIM, 1, 0, MBP_OWNER_DMA
-        OWN     MBP_OWN_CLAIM, 4, 0, MBP_OWNER_DMA
-        OWN     MBP_OWN_CLAIM, 6, 0, MBP_OWNER_MAC
-        DMA_RUN LOAD_LIST, 5
-        OWN     MBP_OWN_TRANSFER, 1, MBP_OWNER_DMA, MBP_OWNER_ALU
-        OWN     MBP_OWN_TRANSFER, 4, MBP_OWNER_DMA, MBP_OWNER_MAC
-        VMCFG   CFG_A0, DESC0(0, 4, LINEAR, 1)
+        LOAD_BANKS 6, MBP_OWNER_MAC
         VMCFG   CFG_S0, DESC0(0, 6, LINEAR, 1)
         li      a0, 64
         li      a1, 0
@@ -171,12 +118,7 @@ main:
 
         UNDER_SETUP
         STALE_SETUP
-        li      t0, MBP_EVT_IRQ_EN_CTL
-        li      t1, MBP_IRQ_TRIG_STALE
-        sw      t1, 0(t0)
-        li      t0, MIE_ALU_FAULT | MIE_MAC_FAULT | MIE_MEIE
-        csrw    mie, t0
-        csrsi   mstatus, MSTATUS_MIE
+        ENABLE_INTERRUPTS MBP_IRQ_TRIG_STALE, MIE_ALU_FAULT | MIE_MAC_FAULT | MIE_MEIE
 
 # Refused reads
         li      a0, FAULT_LENGTH
@@ -226,12 +168,8 @@ main:
 # clears TRIG_STALE, and each fault interrupt clears its own fault.
         .balign 4
 handler:
-        LOG_ENTRY
-        bltz    t3, 1f
-        addi    t4, t4, 4
-        csrw    mepc, t4
-        mret
-1:      andi    t4, t3, 0x1f
+        HANDLER_ENTRY
+        andi    t4, t3, 0x1f
         li      t5, 0x10
         beq     t4, t5, 2f
         li      t5, 0x11
