@@ -886,7 +886,7 @@ reset checked in ``top_core_reset`` to 35,636 in ``top_mac_fft``.
 For the block with BFLY4, ``top_mac_fft4`` was added to the list without
 its commit and retire logs, and with the SQNR check of its transforms.
 All ten lines were run by ``make gls GLS_TESTS=`` on the synthesis netlist
-of commit ``1f37636`` (336,890 cells, 48,501 registers, 152 macros, 1,070
+of commit ``bea01db`` (336,812 cells, 48,505 registers, 152 macros, 1,070
 register bits turned into constants). Each passed with no unknown output,
 from 2,510 cycles out of reset checked in ``top_core_reset`` to 35,636 in
 ``top_mac_fft``. On the netlist ``top_mac_fft4`` gave a minimum SQNR of
@@ -1185,30 +1185,47 @@ The output ports have no slew limit in the constraints, so the check does
 not cover them. Four of the 306 outputs are over 320 ps in both runs, the
 worst at 360.5 ps (``m_axi_wdata_o[18]``, 277 um of wire from an ``INVx4``).
 
-The whole block was laid out a third time, on the final RTL of commit
-``1f37636``, with the repair after detailed route. It passes every check of
-``make pnr`` and ``make lec``, as the table below gives. Ten of the 306
-outputs are over 320 ps there, the worst at 403.4 ps
-(``m_axi_araddr_o[15]``).
+The whole block was laid out again, with the repair after detailed route,
+on commit ``1f37636`` of the timing closure below and on the final RTL of
+commit ``bea01db``. Both pass every check of ``make pnr`` and ``make lec``,
+as the table below gives. The outputs over 320 ps are read from each
+routed database with its extracted parasitics.
 
 .. list-table::
    :header-rows: 1
-   :widths: 50 50
+   :widths: 40 30 30
 
    * - Figure
      - ``1f37636``
+     - ``bea01db`` (final)
    * - Instances, macros
      - 394,467, 152
+     - 382,811, 152
    * - Setup slack (WC), failing endpoints
-     - +6.2 ps, 0 (``rst_ni`` to ``u_xbar.u_regs.rd_count_q``)
+     - +6.2 ps, 0
+     - +65.0 ps, 0
    * - Hold slack
      - +23.2 ps
+     - +21.4 ps
    * - Pins over the slew, capacitance or fan-out limit
+     - 0
      - 0
    * - Router DRC violations, unrouted nets, antenna violations
      - 0, 0, 0
+     - 0, 0, 0
    * - Equivalence, wall time of 7,200 s allowed
      - pass (exit 0), about 5 minutes
+     - no answer (exit 2) after 57 minutes
+   * - Outputs over 320 ps (no limit set), worst
+     - 10 of 306, 403.4 ps
+     - 1 of 306, 389.1 ps (``m_axi_awaddr_o[8]``)
+
+In both runs the worst setup path runs from ``rst_ni`` to the crossbar's
+read counters (``u_xbar.u_regs.rd_count_q``). The equivalence check of the
+final layout found no relation for 8,900 registers of the RTL and ended as
+inconclusive, which is not a pass. The three units whose RTL changed after
+``1f37636`` (``mbp_ctl`` and both clusters) were proved equal alone on
+``bea01db`` (table below).
 
 Synthesis gives the same netlist for the same inputs, byte for byte, but
 a change anywhere in the block moves the margins of units that did not
@@ -1275,7 +1292,7 @@ meets with +218.0 ps and +117.1 ps. The figures of the release and of the
 merged block are not a bound on the next change, which can move any of
 them by the amounts above.
 
-The controller and both clusters were laid out again on ``1f37636`` by
+The controller and both clusters were laid out again on ``bea01db`` by
 ``make pnr`` and checked by ``make lec``, with the repair after detailed
 route, as the table below gives.
 
@@ -1290,15 +1307,15 @@ route, as the table below gives.
      - Router DRC, slew, unrouted
      - Equivalence
    * - ``mbp_ctl``
-     - 26,786
-     - +119.2
-     - +29.7
+     - 24,798
+     - +155.7
+     - +33.6
      - 0, 0, 0
      - pass (exit 0)
    * - ``mbp_alu_cluster``
-     - 77,395
-     - +322.9
-     - +18.4
+     - 77,308
+     - +294.6
+     - +18.9
      - 0, 0, 0
      - pass (exit 0)
    * - ``mbp_mac_cluster``
@@ -1328,10 +1345,15 @@ The following items are not met or were not run.
   undecided after 24 minutes. Neither counts as a pass. The whole-block
   layouts of the block with BFLY4 were proved equal in about 5 minutes each
   (section Radix-4 Datapath).
-- The whole-block layout with BFLY4 meets setup by 6.2 ps on the final RTL
-  (6.7 ps on ``90e27a6``) only after the repair on extracted wires, and its
-  first run without that repair failed by 8.3 ps. Its output ports have no
-  slew limit, and ten of them are over 320 ps on the final RTL.
+- The whole-block layout with BFLY4 was run without the repair after
+  detailed route only on ``90e27a6``, where it failed setup by 8.3 ps. With
+  the repair it meets by 6.7 ps there, 6.2 ps on ``1f37636`` and 65.0 ps on
+  the final RTL. Its output ports have no slew limit, and one of them is
+  over 320 ps on the final RTL.
+- The equivalence check of the final whole-block layout (``bea01db``)
+  ended without an answer after 57 minutes (exit 2). The whole-block
+  layouts of ``90e27a6`` and ``1f37636`` and the unit layouts of the
+  final RTL were proved equal.
 - Hold margins below 5 ps remain in ``mbp_dma_host`` (+2.0 ps) and
   ``mbp_dma_mbx`` (+4.7 ps). They are positive on the release RTL.
 - The synthesized netlist runs nine top-level tests at most (section

@@ -196,12 +196,14 @@ also holds its constraints and layout settings.
 | DMA throughput without backpressure | 1 row per cycle (1,024 rows in 1,038 cycles) | `make test` (`dma_throughput`) |
 | Radix-4 1024-point transform (later work) | minimum SQNR 60.24 dB over 32 transforms at -6 dBFS (target 55 dB), against 58.58 dB for the radix-2 model on the same inputs, 2,353 cycles per transform against 5 x 256 + 1,024 = 2,304 plus fill, bit-exact and retire-exact | `make test` (`top_mac_fft4`), run of `.ci/run` on commit 1a6e08d |
 | Radix-4 and mixed-radix transforms of 16 to 512 points (later work) | SQNR 64.1 to 79.6 dB, 0.3 to 3.9 dB above the radix-2 model, and the inverse of each forward result within 0.92 LSB of the input per part | `make test` (`top_mac_fft4_sizes`), same run |
-| Synthesis with BFLY4 (later work) | default build +119.1 ps, minimal build -73.6 ps in the controller (listed in the known issues) | `make synth` on commit c171120 |
-| Tests with BFLY4 (later work) | 259 runs pass, none fail | `make test`, run of `.ci/run` on a clean clone of commit 1a6e08d |
-| Mutants with BFLY4 (later work) | 43 rows, none waived. 29 of the 30 rows of release 1.0: 24 killed, 5 proved equivalent (M011 left the table because the radix-4 change rewrote its line). 14 rows drawn on the lines that BFLY4 added or changed, 7 of them in control logic: 13 killed, 1 proved equivalent | `make mutants`, same run |
-| Coverage with BFLY4 (later work) | 96.1% of lines, 96.1% of branches (target 90%), 67 of 67 cover points hit | `make coverage`, same run |
-| Full CI run with BFLY4 (later work) | 20.7 minutes with every stage passed | `.ci/run`, same run |
-| Layout with BFLY4 (later work) | `mbp_mac_cluster`, `mbp_cmac`, `mbp_mem`, `mbp_xbar`, `mbp_alu_cluster` and `mbp_ctl` routed with no violation, positive setup and hold at both corners, proved equal to their RTL | `make pnr`, `make lec` on commit c171120 |
-| Layout of the whole block with BFLY4 (later work) | routed with no DRC, slew, capacitance or fan-out violation (worst slew 228.8 ps against 320 ps), setup +6.7 ps, hold +25.8 ps, proved equal to its RTL. A run without the repair after detailed route missed setup by 8.3 ps (listed in the known issues) | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` on the RTL of commit 90e27a6 |
+| Tests with BFLY4 (later work) | 275 runs pass (143 of them from random registers), none fail, and the model's 124 self-tests pass | `make test`, run of `.ci/run` on a clean clone of commit 56d05cb |
+| Mutants with BFLY4 (later work) | 45 rows, none waived. 29 of the 30 rows of release 1.0: 24 killed, 5 proved equivalent (M011 left the table because the radix-4 change rewrote its line). 14 rows drawn on the lines that BFLY4 added or changed: 13 killed, 1 proved equivalent. 2 rows drawn on the retimed controller and sequencer lines: both killed | `make mutants`, same run |
+| Coverage with BFLY4 (later work) | 99.8% of lines, 99.4% of branches (target 90%), 69 of 69 cover points hit | `make coverage`, same run |
+| Full CI run with BFLY4 (later work) | 23.9 minutes with every stage passed, while an equivalence check ran beside it | `.ci/run`, same run |
+| ALU cluster unchanged by the later work | sequentially equivalent to the ALU cluster of release 1.0 at every output from reset, unbounded, with registers without reset starting at zero | `make equiv-base BASE=v1.0` on commit bea01db |
+| Synthesis with BFLY4 (later work) | default build +185.9 ps, minimal build +116.5 ps, every unit met | `make synth` on commit bea01db |
+| Synthesized netlist with BFLY4 (later work) | ten top-level tests pass, `top_mac_fft4` among them, every output known after reset | `make gls GLS_TESTS=` on commit bea01db |
+| Layout with BFLY4 (later work) | `mbp_ctl`, `mbp_alu_cluster` and `mbp_mac_cluster` on commit bea01db, `mbp_cmac` on 2393a80 and `mbp_mem` and `mbp_xbar` on c171120 (their RTL unchanged since) routed with no violation, positive setup and hold at both corners, each proved equal to its RTL | `make pnr`, `make lec` |
+| Layout of the whole block with BFLY4 (later work) | routed with no DRC, slew, capacitance or fan-out violation, setup +65.0 ps, hold +21.4 ps. Its equivalence check ended without an answer (exit 2) after 57 minutes, so it is not proved (listed in the known issues). The same layout flow on commit 1f37636 was proved equal. A run without the repair after detailed route, on commit 90e27a6, missed setup by 8.3 ps (listed in the known issues) | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` on commit bea01db |
 
 Synthesis timing moves from run to run, as listed in the known issues.
