@@ -1215,7 +1215,7 @@ routed database with its extracted parasitics.
      - 0, 0, 0
    * - Equivalence, wall time of 7,200 s allowed
      - pass (exit 0), about 5 minutes
-     - no answer (exit 2) after 57 minutes
+     - no answer (exit 2) in two runs, after 57 and 32 minutes
    * - Outputs over 320 ps (no limit set), worst
      - 10 of 306, 403.4 ps
      - 1 of 306, 389.1 ps (``m_axi_awaddr_o[8]``)
@@ -1351,7 +1351,8 @@ The following items are not met or were not run.
   the final RTL. Its output ports have no slew limit, and one of them is
   over 320 ps on the final RTL.
 - The equivalence check of the final whole-block layout (``bea01db``)
-  ended without an answer after 57 minutes (exit 2). The whole-block
+  ended without an answer (exit 2) after 57 minutes, and again after 32
+  minutes with four threads. The whole-block
   layouts of ``90e27a6`` and ``1f37636`` and the unit layouts of the
   final RTL were proved equal.
 - Hold margins below 5 ps remain in ``mbp_dma_host`` (+2.0 ps) and

@@ -61,7 +61,7 @@ found by a test, a probe or by reading the design, each with its reason.
    * - The ALU cluster is proved unchanged only from a zero start state
      - ``make equiv-base BASE=v1.0`` proves the ALU cluster, whose sequencer and load path the radix-4 work changed, equivalent to release 1.0 at every output from reset, unbounded (Marbach-BBP Implementation, section Radix-4 Datapath). Registers without a reset start at zero in both copies, so other equal start values are not proved. The units outside the cluster that the radix-4 work changed (the address generators, the crossbar's rate rule for paired streams and the controller's decode) are not part of the proof. An earlier bounded check had found the rate of a paired descriptor in a field of the ALU step record, which was fixed before this proof. A planted fault deep in a run leaves the check undecided rather than giving a trace (two of three planted faults), so a failing run has to be traced by a bounded search of its own
    * - The whole block with BFLY4 was seen to meet setup only with the repair on extracted wires
-     - ``make pnr PNR_UNIT=mbp_top PNR_CORES=3`` on the RTL of commit ``90e27a6`` (that of ``c171120``) with the release settings routed with no DRC violation and no pin over the slew, capacitance or fan-out limit (worst slew 228.8 ps against 320 ps), but setup failed by 8.3 ps (5 endpoints) at the crossbar's write counters, on paths from ``rst_ni`` through a chain of 30 OR gates. With the repair on extracted wires after detailed route it passes every check, with setup +6.7 ps on ``90e27a6``, +6.2 ps on ``1f37636`` and +65.0 ps on the final RTL of ``bea01db``. ``make lec PNR_UNIT=mbp_top LEC_WALL=7200`` proved the routed netlists of ``90e27a6`` and ``1f37636`` equal (exit 0), but on ``bea01db`` it ended without an answer after 57 minutes (exit 2, no relation found for 8,900 registers), so the final whole-block layout is not proved equal. The three units whose RTL changed after ``1f37636`` were proved equal alone on ``bea01db``. The final RTL was not laid out without the repair, and the slew violations of the release runs did not occur on this RTL, so the repair was not seen to mend them. The worst setup path of every run starts at ``rst_ni``, which enters the block with 40% of the period taken by the port budget and which synthesis places ahead of the counters' carry chains
+     - ``make pnr PNR_UNIT=mbp_top PNR_CORES=3`` on the RTL of commit ``90e27a6`` (that of ``c171120``) with the release settings routed with no DRC violation and no pin over the slew, capacitance or fan-out limit (worst slew 228.8 ps against 320 ps), but setup failed by 8.3 ps (5 endpoints) at the crossbar's write counters, on paths from ``rst_ni`` through a chain of 30 OR gates. With the repair on extracted wires after detailed route it passes every check, with setup +6.7 ps on ``90e27a6``, +6.2 ps on ``1f37636`` and +65.0 ps on the final RTL of ``bea01db``. ``make lec PNR_UNIT=mbp_top LEC_WALL=7200`` proved the routed netlists of ``90e27a6`` and ``1f37636`` equal (exit 0), but on ``bea01db`` it ended without an answer in two runs (exit 2 after 57 minutes, and after 32 minutes with ``LEC_THREADS=4``; no relation found for 8,900 registers), so the final whole-block layout is not proved equal. The three units whose RTL changed after ``1f37636`` were proved equal alone on ``bea01db``. The final RTL was not laid out without the repair, and the slew violations of the release runs did not occur on this RTL, so the repair was not seen to mend them. The worst setup path of every run starts at ``rst_ni``, which enters the block with 40% of the period taken by the port budget and which synthesis places ahead of the counters' carry chains
    * - Output ports have no slew limit
      - The constraints set no maximum transition on the outputs, so neither the repairs nor the check of ``make pnr`` look at their slew. In the whole-block runs with BFLY4, four (``90e27a6``), ten (``1f37636``) and one (``bea01db``) of the 306 outputs are over 320 ps, the worst at 403.4 ps (``m_axi_araddr_o[15]`` on ``1f37636``), read from the routed database with its extracted parasitics. The requirements set no slew figure at the ports
    * - Interrupt sweeps around precise traps end 8 cycles after the trap

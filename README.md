@@ -204,6 +204,6 @@ also holds its constraints and layout settings.
 | Synthesis with BFLY4 (later work) | default build +185.9 ps, minimal build +116.5 ps, every unit met | `make synth` on commit bea01db |
 | Synthesized netlist with BFLY4 (later work) | ten top-level tests pass, `top_mac_fft4` among them, every output known after reset | `make gls GLS_TESTS=` on commit bea01db |
 | Layout with BFLY4 (later work) | `mbp_ctl`, `mbp_alu_cluster` and `mbp_mac_cluster` on commit bea01db, `mbp_cmac` on 2393a80 and `mbp_mem` and `mbp_xbar` on c171120 (their RTL unchanged since) routed with no violation, positive setup and hold at both corners, each proved equal to its RTL | `make pnr`, `make lec` |
-| Layout of the whole block with BFLY4 (later work) | routed with no DRC, slew, capacitance or fan-out violation, setup +65.0 ps, hold +21.4 ps. Its equivalence check ended without an answer (exit 2) after 57 minutes, so it is not proved (listed in the known issues). The same layout flow on commit 1f37636 was proved equal. A run without the repair after detailed route, on commit 90e27a6, missed setup by 8.3 ps (listed in the known issues) | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` on commit bea01db |
+| Layout of the whole block with BFLY4 (later work) | routed with no DRC, slew, capacitance or fan-out violation, setup +65.0 ps, hold +21.4 ps. Its equivalence check ended without an answer (exit 2) in two runs, after 57 and 32 minutes, so it is not proved (listed in the known issues). The same layout flow on commit 1f37636 was proved equal. A run without the repair after detailed route, on commit 90e27a6, missed setup by 8.3 ps (listed in the known issues) | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` on commit bea01db |
 
 Synthesis timing moves from run to run, as listed in the known issues.
