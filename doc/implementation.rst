@@ -1352,9 +1352,8 @@ The following items are not met or were not run.
   over 320 ps on the final RTL.
 - The equivalence check of the final whole-block layout (``bea01db``)
   ended without an answer (exit 2) after 57 minutes, and again after 32
-  minutes with four threads. The whole-block
-  layouts of ``90e27a6`` and ``1f37636`` and the unit layouts of the
-  final RTL were proved equal.
+  minutes with four threads. The whole-block layouts of ``90e27a6`` and
+  ``1f37636`` and the unit layouts of the final RTL were proved equal.
 - Hold margins below 5 ps remain in ``mbp_dma_host`` (+2.0 ps) and
   ``mbp_dma_mbx`` (+4.7 ps). They are positive on the release RTL.
 - The synthesized netlist runs nine top-level tests at most (section
