@@ -8,7 +8,7 @@ Marbach-BBP is a complex-SIMD baseband processor subsystem on one clock. An
 RV32IM controller runs programs from its own instruction memory and issues
 vector instructions to an 8-lane ALU cluster and a 4-lane MAC cluster. Both
 clusters use 128 KiB of banked single-port sample memory as operand buffers
-through a statically scheduled crossbar. A DMA engine, a two-antenna front
+through a statically scheduled crossbar. A DMA engine, a four-antenna front
 end, a code generator with eight contexts and a trigger unit complete the
 block. Every unit on the path of an instruction has a fixed latency, so the
 completion cycle of every vector instruction follows from the program and
@@ -89,6 +89,14 @@ All ports are synchronous to ``clk_i``. The table below lists the ports of
      - in/out
      - 32, 1, 1
      - Antenna 1 samples
+   * - ``s_axis_ant2_t{data,valid,ready}``
+     - in/out
+     - 32, 1, 1
+     - Antenna 2 samples
+   * - ``s_axis_ant3_t{data,valid,ready}``
+     - in/out
+     - 32, 1, 1
+     - Antenna 3 samples
    * - ``irq_o``
      - out
      - 1
@@ -106,7 +114,7 @@ effect.
      - Effect when 0
    * - ``HAS_DFE``
      - 1
-     - The front end is absent. Both ``tready`` outputs stay low, the DFE page reads as zero and ignores writes, and no trigger fires
+     - The front end is absent. All four ``tready`` outputs stay low, the DFE page reads as zero and ignores writes, and no trigger fires
    * - ``HAS_CGEN``
      - 1
      - The code generator is absent. ALU instructions whose code source is not the instruction trap as illegal, and the CGEN page reads as zero
@@ -156,9 +164,9 @@ what it leaves running.
      - Controller, both sequencers and queues, both datapaths and accumulators, the code contexts, the trigger table, the fault state of both clusters, and the ownership of every bank owned by the ALU or MAC cluster (it becomes free)
      - DMA, front end, interrupt controller, mailbox, banks owned by the DMA or the front end, TCM and bank contents
    * - Channel
-     - ``DFE_CTRL.RESET`` = 1 of one channel
-     - That channel's FIR state, input and output FIFOs, buffer writer and sample counter state other than a preset value
-     - The other channel and every register of the DFE page
+     - ``DFE_CTRL.RESET`` = 1 of one channel, also written through ``DFE_GROUP_CTRL``
+     - That channel's FIR and resampler state, input and output FIFOs, buffer writer and sample counter state other than a preset value
+     - The other channels and every register of the DFE page
    * - DMA abort
      - ``DMA_CTRL.ABORT`` written 1
      - Stops issuing AXI requests and bank accesses, waits for every outstanding response, then goes idle with cause ABORT
@@ -250,7 +258,7 @@ the pages.
      - Eight code contexts
    * - DFE
      - 0x2_7000
-     - Two front-end channels
+     - Four front-end channels and their group control
    * - MBX
      - 0x2_8000
      - Mailbox
@@ -373,6 +381,12 @@ registers are listed below.
    * - 11
      - MAC_FIFO
      - A push into the full MAC result FIFO is dropped
+   * - 12
+     - FE2_OVR
+     - Front-end channel 2 overruns
+   * - 13
+     - FE3_OVR
+     - Front-end channel 3 overruns
 
 The table below lists the EVT registers. Trigger t has its four registers
 at 0x100 + 16t.
@@ -440,7 +454,7 @@ at 0x100 + 16t.
      - ``EVT_TRIG_CFG``
      - RW
      - 0
-     - Bit 0 ARM. Writing 1 arms the trigger, writing 0 disarms it, and it reads 0 once the trigger has fired. Bit 4 channel
+     - Bit 0 ARM. Writing 1 arms the trigger, writing 0 disarms it, and it reads 0 once the trigger has fired. Bits 5:4 channel
    * - 0x104+16t
      - ``EVT_TRIG_INDEX_LO``
      - RW
@@ -690,8 +704,8 @@ lists the registers of one context.
 DFE page
 --------
 
-Channel ch has its registers at 256ch. The table below lists the registers
-of one channel.
+Channel ch (0 to 3) has its registers at 256ch, and the group registers
+follow at 0x400. The table below lists the registers of one channel.
 
 .. list-table::
    :header-rows: 1
@@ -752,6 +766,59 @@ of one channel.
      - RW
      - 0
      - Bits 15:0 coefficient k (k = 0 to 31) of the symmetric FIR, two's complement
+   * - 0xE0
+     - ``DFE_RS_CTRL``
+     - RW
+     - 0
+     - Bit 0 ENABLE of the resampler
+   * - 0xE4
+     - ``DFE_RS_STEP``
+     - RW
+     - 0x8000_0000
+     - Ratio r = 1/2 + STEP / 2^32 in filter outputs per output
+   * - 0xE8
+     - ``DFE_RS_TAU0``
+     - RW
+     - 0
+     - Fraction of tau(0), in units of 2^-32
+   * - 0xEC
+     - ``DFE_RS_TIME_INT``
+     - RO
+     - 0
+     - Filter output number of the next output's time, modulo 2^32. A read captures the fraction for ``DFE_RS_TIME_FRAC``
+   * - 0xF0
+     - ``DFE_RS_TIME_FRAC``
+     - RO
+     - 0
+     - Fraction of the next output's time, as captured by the last read of ``DFE_RS_TIME_INT``
+
+The table below lists the group registers, which act on several channels in
+one write.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 12 52
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x400
+     - ``DFE_GROUP_CTRL``
+     - WO
+     - 0
+     - Bits 3:0 CHANNELS, bit 8 ENABLE, bit 9 RESET, bit 12 WRITE_ENABLE, bit 13 WRITE_RESET. Each selected channel takes ENABLE when WRITE_ENABLE is 1 and RESET when WRITE_RESET is 1
+   * - 0x404
+     - ``DFE_GROUP_MASK``
+     - RW
+     - 0
+     - Bits 3:0 channels that a ``DFE_GROUP_STEP`` write reaches
+   * - 0x408
+     - ``DFE_GROUP_STEP``
+     - WO
+     - 0
+     - Written to ``DFE_RS_STEP`` of every channel in ``DFE_GROUP_MASK`` in one cycle
 
 MBX page
 --------
@@ -978,11 +1045,14 @@ pending and is taken only after that WFI.
 
 The external interrupt is taken only while no job runs and while every
 armed trigger's index is more than ``EVT_GUARD`` samples ahead of its
-channel's next sample index. Otherwise it stays pending. A trigger whose
+channel's guard index (section `Indices for the trigger unit`_). Otherwise it stays pending. A trigger whose
 channel is not running (section `Channel control`_) does not hold the
 interrupt, because such a channel stores no further sample. A handler that
-returns to WFI within 6 x ``EVT_GUARD`` - 10 cycles of being taken keeps
-every job start on time at decimation 1.
+returns to WFI within s x ``EVT_GUARD`` - 10 cycles of being taken keeps
+every job start on time, where s is the shortest spacing in cycles between
+the ready cycles of the channel's outputs. At 61.44 Msps s is 6D with the
+resampler off or with r of 1 or more, and 3 with r below 1, because the two
+outputs that one filter output completes are ready 3 cycles apart.
 
 The ALU and MAC fault interrupts are never held by a job. A cluster fault
 is taken at a latency that follows from the program, so a job that waits
@@ -1870,7 +1940,7 @@ Ownership
 
 Each bank has at most one owner: NONE, ALU, MAC, DMA or FE. The ports and
 their owners are ALU A, B and S (ALU), MAC A, B and S (MAC), DMA (DMA) and
-FE0 and FE1 (FE). Ownership changes by writes to ``XBAR_OWN_CMD`` from the
+FE0 to FE3 (FE). Ownership changes by writes to ``XBAR_OWN_CMD`` from the
 controller or the host. The rules are:
 
 * CLAIM takes a free bank for the new owner;
@@ -2161,13 +2231,20 @@ registers are reset by the core reset.
 Front end
 =========
 
-Each channel accepts one sample per cycle at most on its AXI4-Stream input
-and holds ``tready`` high while it is enabled and out of reset. A symmetric
-FIR with real 16-bit coefficients and 6 multipliers per channel computes
-only the outputs that the decimation keeps. A multiplier applies one
-coefficient to a pre-added symmetric pair of complex samples, so it forms
-the I and Q products together. Each channel writes its outputs
-through its own crossbar port (FE0, FE1) into a buffer of two segments.
+The front end has four channels. Each channel accepts one sample per cycle
+at most on its AXI4-Stream input and holds ``tready`` high while it is
+enabled and out of reset. A symmetric FIR with real 16-bit coefficients and
+6 multipliers per channel computes only the outputs that the decimation
+keeps. A multiplier applies one coefficient to a pre-added symmetric pair
+of complex samples, so it forms the I and Q products together. A
+fractional resampler with two multipliers can follow the filter. Each
+channel writes its outputs through its own crossbar port (FE0 to FE3) into
+a buffer of two segments, and channels may share banks.
+
+The outputs of a channel are the filter's outputs while its resampler is
+off and the resampler's outputs while it is on. Output k after the channel
+leaves reset gets the sample index n = n0 + k modulo 2^48, where n0 is
+``DFE_COUNT`` when the channel left reset.
 
 Filter
 ------
@@ -2175,50 +2252,154 @@ Filter
 Let x(j) be the j-th input sample accepted since the channel left reset
 (j = 0, 1, ...), with x(j) = 0 for j < 0, D the decimation and T the number
 of taps (``DFE_TAPS``). The coefficients are h(t) = h(T-1-t) for t = 0 to
-T-1, with h(t) = ``DFE_COEF`` t for t below T/2 rounded up. Output k after
-the channel leaves reset is completed by input kD and is
+T-1, with h(t) = ``DFE_COEF`` t for t below T/2 rounded up. Filter output i
+after the channel leaves reset is completed by input iD and is
 
-y(k) = sat16(rnd(sum over t = 0 to T-1 of h(t) x(kD - t) / 2^15))
+y(i) = sat16(rnd(sum over t = 0 to T-1 of h(t) x(iD - t) / 2^15))
 
 for I and Q separately, where rnd is convergent rounding (round half to
 even) and sat16 saturates to -32768 to 32767. The sum is exact. Against a
 floating-point filter of coefficients h(t) / 2^15 (for example
 scipy.signal.lfilter), an output that does not saturate differs by at most
-0.5 LSB per part. Output k gets the sample index n = n0 + k modulo 2^48,
-where n0 is ``DFE_COUNT`` when the channel left reset. Taps above 32 at
-decimation 1 and above 64 otherwise are a programming error, and the
-outputs are then undefined.
+0.5 LSB per part. Taps above 32 at decimation 1 and above 64 otherwise are
+a programming error, and the outputs are then undefined.
+
+Resampler
+---------
+
+While ``DFE_RS_CTRL.ENABLE`` is 1 the resampler takes the filter outputs
+y(i) as its input, with y(-1) = 0. Its output k has the time tau(k),
+counted in filter outputs with 32 fraction bits. tau(0) is
+``DFE_RS_TAU0`` / 2^32 when the channel leaves reset, and tau(k+1) = tau(k)
++ r, where r = 1/2 + ``DFE_RS_STEP`` / 2^32 is the ratio that applies to
+output k (section `Resampler timing`_). r therefore lies in [0.5, 1.5), and
+r = 1 is ``DFE_RS_STEP`` = 0x8000_0000. With decimation 1 to 8, the output
+rate can be set from twice the antenna rate down to a twelfth of it.
+
+Output k is the cubic Lagrange interpolation through y(i-1), y(i), y(i+1)
+and y(i+2) at the positions -1, 0, 1 and 2, evaluated at the fractional
+delay mu, where i is the integer part of tau(k) and mu its fraction. It is
+computed for I and Q separately in the Farrow form below, with a = y(i-1),
+b = y(i), c = y(i+1) and d = y(i+2). Every value is an integer and exact,
+and floor rounds toward minus infinity.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Value
+     - Definition
+     - Range
+   * - d3
+     - -a + 3b - 3c + d
+     - 20 bits signed
+   * - d2
+     - 3a - 6b + 3c
+     - 20 bits signed
+   * - d1
+     - -2a - 3b + 6c - d
+     - 20 bits signed
+   * - u
+     - floor(2^18 mu), the top 18 bits of the fraction
+     - 0 to 2^18 - 1
+   * - s2
+     - d2 + floor(d3 u / 2^18)
+     - 21 bits signed
+   * - s1
+     - d1 + floor(s2 u / 2^18)
+     - 22 bits signed
+   * - m
+     - floor(4u / 3), the scaling by 1/6
+     - 0 to 349,524
+   * - z
+     - sat16(b + rnd(s1 m / 2^21))
+     - the output part
+
+For the exact cubic L, 6(L - b) = mu(d1 + mu(d2 + mu d3)), and m / 2^21
+stands for mu / 6. When u is 0 the output equals y(i) exactly. An output
+that does not saturate differs from the exact cubic of the same filter
+outputs at the exact tau(k) by less than 1.65 LSB per part (0.5 from the
+rounding, below 0.84 from the three floors and below 0.3 from the 18-bit
+mu). The filter's own 0.5 LSB reaches the output through interpolation
+weights whose magnitudes sum to at most 1.25, so against scipy.signal.lfilter
+followed by a floating-point evaluation of the same cubic at the same tau(k)
+the bound is 2.3 LSB per part.
+
+Output k needs y(i+2), so it is completed by filter output i+2. Because r is
+at least 1/2, one filter output completes at most two outputs, and because
+r is below 3/2, no more than one filter output in a row completes none.
+Outputs are completed in index order.
 
 Channel timing
 --------------
 
 An input beat accepted in cycle t enters the input FIFO of 4 entries. The
 filter takes the oldest entry in the first cycle u >= t+1 in which it is
-free. An input that completes an output keeps the filter busy in cycles u
-to u+5, and any other input in cycle u only. The output of such an input is
-ready to enter its bank in cycle u+11, so with an idle filter the output of
-index n enters its bank 12 cycles after the input beat that completes it.
+free. An input that completes a filter output keeps the filter busy in
+cycles u to u+5, and any other input in cycle u only. The filter output is
+ready in cycle v = u+11. With the resampler off it is the channel's output,
+ready to enter its bank in v, so with an idle filter the output of index n
+enters its bank 12 cycles after the input beat that completes it.
+
+Resampler timing
+----------------
+
+With the resampler on, a filter output ready in cycle v starts the first
+output that it completes in cycle v and the second in v+3. An output is
+ready to enter its bank 8 cycles after its start, in v+8 or v+11, and then
+follows the store rules below. The two outputs of one filter output are
+therefore ready 3 cycles apart, and the two multipliers, one for I and one
+for Q, each make the three Horner products of both outputs in the 6 cycles
+of a filter output at decimation 1. A filter output that completes no output
+only enters the resampler's delay line.
+
+The ratios of the outputs completed by a filter output ready in v are taken
+from ``DFE_RS_STEP`` as it reads in cycle v-1. A write to ``DFE_RS_STEP`` in
+cycle m therefore applies to the outputs completed by filter outputs ready
+in m+2 or later. If output k is the first of these, tau(k+1) is the first
+time that uses the new ratio. The fraction carries over, so the times stay
+exact to 2^-32 of a filter output across any number of writes. Writes of
+one ``DFE_GROUP_STEP`` to several channels take effect in one cycle, so
+channels that run in lockstep with equal counters change their ratio at the
+same index.
+
+``DFE_RS_TIME_INT`` and ``DFE_RS_TIME_FRAC`` give the time of the next
+output that no filter output has completed yet, as a filter output number
+modulo 2^32 and a 32-bit fraction. In cycle c this is the output after the
+last one completed by a filter output ready in cycle c or earlier. A read of
+``DFE_RS_TIME_INT`` captures the fraction of the same cycle, and
+``DFE_RS_TIME_FRAC`` returns the captured fraction. In reset, and with the
+resampler off, the time is 0 and ``DFE_RS_TAU0``.
+
+Store and output FIFO
+---------------------
 
 Outputs pass through an output FIFO of 8 entries in index order. The oldest
-output enters its bank in the first cycle, at or after it is ready, in which
-FE is the owner in effect of its bank. An output that is ready while the
-FIFO already holds 8 outputs is an overrun, and so is an input beat that
-arrives while the input FIFO is full. Neither can happen at 61.44 Msps with
-a bank that stays owned. On an overrun the sample is dropped, the channel
-sets ``DFE_STATUS`` bit 0, records the first lost output index in
-``DFE_LOST`` when the bit was clear, and raises FE0_OVR or FE1_OVR. A lost
-input beat is not counted as an input, so it is missing from x(j), and the
-index recorded for it is the index of the next output that the filter
-completes, the first output whose inputs span the gap. A lost output keeps
-its index, so the next output's index is one higher. Every other sample is
-stored exactly once.
+output of a channel enters its bank in the first cycle, at or after it is
+ready, in which FE is the owner in effect of its bank and no lower-numbered
+channel's output enters that bank. A bank takes one output per cycle, so
+outputs of channels that share a bank and are ready in one cycle enter it
+lowest channel first, in consecutive cycles, and the others wait in their
+output FIFOs. Four channels in lockstep that share a bank store their
+outputs of one index in four consecutive cycles, and channel 3 waits 3
+cycles. The waits depend only on the ready cycles, the banks and the
+ownership, so they are predictable. Channels that never share a bank never
+wait for each other.
 
-The channel's next index, which the trigger unit compares with its
-triggers, is the index of the oldest output in the output FIFO, or of the
-next output that the filter completes when the FIFO is empty. For the next
-index, an output counts from the cycle u in which the filter takes its
-completing input, so the next index is never past an output that the filter
-is still computing.
+An output that is ready while the FIFO already holds 8 outputs is an
+overrun, and so is an input beat that arrives while the input FIFO is full.
+Neither can happen at 61.44 Msps with a bank that stays owned and takes
+fewer outputs than cycles. On an overrun the sample is dropped, the channel
+sets ``DFE_STATUS`` bit 0, records the first lost output index in
+``DFE_LOST`` when the bit was clear, and raises its overrun interrupt
+(FE0_OVR to FE3_OVR). A lost input beat is not counted as an input, so it
+is missing from x(j). With the resampler off, the index recorded for it is
+the index of the next output that the filter completes, the first output
+whose inputs span the gap. With the resampler on, it is the index of the
+next output that has not started in the cycle of the beat, so every output
+that can depend on the gap is at or after it. A lost output keeps its
+index, so the next output's index is one higher. Every other sample is
+stored exactly once.
 
 The details below fix the overrun cases.
 
@@ -2226,16 +2407,42 @@ The details below fix the overrun cases.
   its cycle, even if the filter takes the oldest entry in that cycle. An
   output is lost when 8 outputs wait in the output FIFO in its ready cycle,
   even if the oldest of them enters its bank in that cycle.
-* A lost output raises the overrun in its ready cycle u+11, and a lost input
+* A lost output raises the overrun in its ready cycle, and a lost input
   beat in the cycle of the beat. ``DFE_STATUS`` bit 0 reads 1 from the next
   cycle.
-* The index recorded for a lost input beat is that of the first output
-  completed by an input accepted after it. It is higher than ``DFE_COUNT``
-  when the input FIFO still holds inputs that complete outputs.
+* With the resampler off, the index recorded for a lost input beat is that
+  of the first output completed by an input accepted after it. It is higher
+  than ``DFE_COUNT`` when the input FIFO still holds inputs that complete
+  outputs.
 * When an output and an input beat are lost in one cycle, ``DFE_LOST``
   records the index of the output, which is the lower one.
-* An output whose ready cycle falls in a channel reset is
-  dropped by the reset and raises no overrun.
+* An output whose ready cycle falls in a channel reset is dropped by the
+  reset and raises no overrun.
+
+Indices for the trigger unit
+----------------------------
+
+Each channel gives the trigger unit two indices in every cycle. The next
+index serves the stale rule, and the guard index serves the interrupt
+guard. An output is computed from its start to the cycle before it is
+ready. The start of a filter output is the cycle u in which the filter
+takes its completing input, and that of a resampler output is given in
+`Resampler timing`_.
+
+* In a cycle in which the channel reports a stored sample, both indices
+  equal that sample's index.
+* While the channel is in reset, both indices are ``DFE_COUNT``, including
+  a value written during the reset.
+* Otherwise the next index is the index of the oldest output in the output
+  FIFO, or, when the FIFO is empty, of the oldest output being computed, or,
+  when none is, of the next output to be computed.
+* Otherwise the guard index is the index of the oldest output being
+  computed, or, when none is, of the next output to be computed. An output
+  that waits in the output FIFO therefore counts as passed.
+
+The two indices differ only while outputs wait in the output FIFO. The
+guard index is never before the next index, so the guard holds the
+interrupt earlier, never later, than with the next index.
 
 Buffer
 ------
@@ -2243,7 +2450,8 @@ Buffer
 Output n goes to offset base + (n mod len) of the first bank when
 floor(n / len) is even and of the second when it is odd, where len is the
 segment length and base is ``DFE_BUF_BASE``. A channel may name one bank
-twice for one circular buffer. Each output is one write step of one sample
+twice for one circular buffer. Channels that share a bank keep their
+buffers apart by their bases. Each output is one write step of one sample
 that opens a stream on its bank. The write is counted in the bank's
 ``XBAR_WR_COUNT``. The channel reports the sample's index to the trigger
 unit in the cycle it enters its bank.
@@ -2252,35 +2460,56 @@ Channel control
 ---------------
 
 A channel in reset (``DFE_CTRL.RESET`` = 1, its reset value) holds
-``tready`` low, empties both FIFOs, clears the filter's delay line and keeps
-its sample counter at ``DFE_COUNT``, which can be written only then. A
-``DFE_COUNT`` write in the last cycle of the reset applies to the first
-output. A reset written in cycle m holds the channel from m+1, but an
-output whose step was presented in m still enters its bank in m+1 and is
-reported to the trigger unit. When RESET is written 0, the first beat
-offered in the next cycle is accepted if the channel is enabled. An
-``ENABLE`` write in cycle m applies to the beat offered in m+1. A channel
+``tready`` low, empties both FIFOs, clears the filter's delay line and the
+resampler's state and keeps its sample counter at ``DFE_COUNT``, which can
+be written only then. A ``DFE_COUNT`` write in the last cycle of the reset
+applies to the first output. A reset written in cycle m holds the channel
+from m+1, but an output whose step was presented in m still enters its bank
+in m+1 and is reported to the trigger unit. When RESET is written 0, the
+first beat offered in the next cycle is accepted if the channel is enabled.
+An ``ENABLE`` write in cycle m applies to the beat offered in m+1. A channel
 that is out of reset but disabled holds ``tready`` low and finishes the
-samples it has taken. The taps, coefficients,
-decimation and buffer registers should be written while the channel is in
-reset. ``DFE_COUNT`` reads the index of the next output that the filter
-completes. A channel entering reset keeps that index, so the outputs that
-the reset drops keep theirs and the next run continues after them unless
-``DFE_COUNT`` is written. While a channel is in reset, its next index for
-the trigger unit is ``DFE_COUNT``, including a value written during the
-reset.
+samples it has taken. The taps, coefficients, decimation, buffer and
+resampler registers other than ``DFE_RS_STEP`` should be written while the
+channel is in reset. ``DFE_COUNT`` reads the index of the next output that
+has not started, which with the resampler off is the next output that the
+filter completes. A channel entering reset keeps that index, so the outputs
+that the reset drops keep theirs and the next run continues after them
+unless ``DFE_COUNT`` is written.
+
+A write to ``DFE_GROUP_CTRL`` in cycle m acts on every channel that its
+CHANNELS field selects as a write of the same ENABLE and RESET bits to that
+channel's ``DFE_CTRL`` in cycle m, with the decimation unchanged. Channels
+released together with equal counters and fed by beats in the same cycles
+therefore give equal indices to the samples of one instant. A write to
+``DFE_GROUP_STEP`` in cycle m is a write of ``DFE_RS_STEP`` in cycle m to
+every channel that ``DFE_GROUP_MASK`` selects.
+
+A reset of one channel leaves the other channels, their banks and their
+ratios alone. Its outputs that wait in its output FIFO are dropped, so the
+channels that share a bank with it stop waiting for them. After the reset
+the resampler starts again from filter output 0 with y(-1) = 0 and
+tau(0) = ``DFE_RS_TAU0`` / 2^32, and ``DFE_RS_STEP`` keeps its value. When
+a channel reset, a ``DFE_RS_STEP`` write and a store of the channel meet in
+cycle m, the store presented in m enters its bank in m+1 and is reported,
+the channel is in reset from m+1, and the new ratio applies from output 0
+of the next run.
 
 The trigger unit sees a channel as running in a cycle in which it is out of
 reset and either enabled or holding a sample that is neither stored nor
 lost, and in a cycle in which one of its outputs enters its bank. A channel
 holds an input beat accepted in cycle t from t+1 to the cycle u in which the
-filter takes it, and the output that such an input completes from u+1 to
-the cycle in which that output enters its bank or is lost. A disabled
-channel therefore runs until its last sample is stored, and the output that
-enters its bank in the first cycle of a reset counts as well. A write in
-cycle m that enables the channel or releases it from reset counts from
-m+1, as for the beats, so with the three-cycle view of `Trigger timing`_
-the guard holds the interrupt from m+4.
+filter takes it, and the filter output that such an input completes from
+u+1 to the cycle in which it enters its bank or is lost, or, with the
+resampler on, to the cycle v-1 before it is ready. With the resampler on,
+the channel also holds each resampler output from its start to the cycle in
+which it enters its bank or is lost. A filter output that completes no
+resampler output, and the filter outputs in the resampler's delay line, are
+not held. A disabled channel therefore runs until its last sample is
+stored, and the output that enters its bank in the first cycle of a reset
+counts as well. A write in cycle m that enables the channel or releases it
+from reset counts from m+1, as for the beats, so with the three-cycle view
+of `Trigger timing`_ the guard holds the interrupt from m+4.
 
 Triggers
 ========
@@ -2333,7 +2562,7 @@ sample enters its bank and m the cycle of a register write.
   clears pending starts and ``EVT_JOB_LATE``.
 * The interrupt guard is registered. In cycle c it uses the trigger
   indices, channels, ``EVT_ARMED`` and ``EVT_GUARD`` of cycle c-2 and the
-  channels' next indices and running states of cycle c-3. A trigger whose
+  channels' guard indices and running states of cycle c-3. A trigger whose
   channel is not running does not hold the interrupt. A trigger that has
   fired holds the interrupt from its fire cycle until its start pulse, also
   seen in c-2, so an interrupt released by the fire cannot take the

@@ -58,7 +58,7 @@ package mbp_pkg;
   localparam int unsigned RESULT_FIFO_DEPTH = 8;
 
   // Front end and triggers
-  localparam int unsigned NUM_CHANNELS = 2;
+  localparam int unsigned NUM_CHANNELS = 4;
   localparam int unsigned SAMPLE_INDEX_W = 48;
   localparam int unsigned NUM_TRIGGERS = 16;
   localparam int unsigned TRIG_W = 4;
@@ -184,9 +184,11 @@ package mbp_pkg;
     PORT_MAC_S = 4'd5,
     PORT_DMA   = 4'd6,
     PORT_FE0   = 4'd7,
-    PORT_FE1   = 4'd8
+    PORT_FE1   = 4'd8,
+    PORT_FE2   = 4'd9,
+    PORT_FE3   = 4'd10
   } port_e;
-  localparam int unsigned NUM_PORTS = 9;
+  localparam int unsigned NUM_PORTS = 11;
   localparam int unsigned PORT_W = 4;
 
   // DMA

@@ -17,6 +17,8 @@ package mbp_xbar_pkg;
       OWNER_MAC,
       OWNER_DMA,
       OWNER_FE,
+      OWNER_FE,
+      OWNER_FE,
       OWNER_FE
   };
 

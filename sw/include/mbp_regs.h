@@ -56,6 +56,7 @@
 #define MBP_EVT_TRIG_ENTRY(t)   (MBP_EVT_BASE + MBP_U(0x10C) + MBP_U(16) * (t))
 #define MBP_EVT_TRIG_ARM        (MBP_U(1) << 0)
 #define MBP_EVT_TRIG_CHANNEL    (MBP_U(1) << 4)
+#define MBP_EVT_TRIG_CHANNEL_SHIFT 4
 
 /* Interrupt sources */
 #define MBP_IRQ_ALU_FAULT       (MBP_U(1) << 0)
@@ -70,6 +71,8 @@
 #define MBP_IRQ_H2C_BELL        (MBP_U(1) << 9)
 #define MBP_IRQ_C2H_BELL        (MBP_U(1) << 10)
 #define MBP_IRQ_MAC_FIFO        (MBP_U(1) << 11)
+#define MBP_IRQ_FE2_OVR         (MBP_U(1) << 12)
+#define MBP_IRQ_FE3_OVR         (MBP_U(1) << 13)
 
 /* XBAR */
 #define MBP_XBAR_OWN_CMD        (MBP_XBAR_BASE + MBP_U(0x000))
@@ -147,6 +150,22 @@
 #define MBP_DFE_LOST_LO(ch)     (MBP_DFE_CH(ch) + MBP_U(0x1C))
 #define MBP_DFE_LOST_HI(ch)     (MBP_DFE_CH(ch) + MBP_U(0x20))
 #define MBP_DFE_COEF(ch, k)     (MBP_DFE_CH(ch) + MBP_U(0x40) + MBP_U(4) * (k))
+#define MBP_DFE_RS_CTRL(ch)     (MBP_DFE_CH(ch) + MBP_U(0xE0))
+#define MBP_DFE_RS_STEP(ch)     (MBP_DFE_CH(ch) + MBP_U(0xE4))
+#define MBP_DFE_RS_TAU0(ch)     (MBP_DFE_CH(ch) + MBP_U(0xE8))
+#define MBP_DFE_RS_TIME_INT(ch) (MBP_DFE_CH(ch) + MBP_U(0xEC))
+#define MBP_DFE_RS_TIME_FRAC(ch) (MBP_DFE_CH(ch) + MBP_U(0xF0))
+#define MBP_DFE_RS_ENABLE       (MBP_U(1) << 0)
+#define MBP_DFE_RS_STEP_UNITY   MBP_U(0x80000000)
+
+/* DFE, group registers */
+#define MBP_DFE_GROUP_CTRL      (MBP_DFE_BASE + MBP_U(0x400))
+#define MBP_DFE_GROUP_MASK      (MBP_DFE_BASE + MBP_U(0x404))
+#define MBP_DFE_GROUP_STEP      (MBP_DFE_BASE + MBP_U(0x408))
+#define MBP_DFE_GROUP_ENABLE    (MBP_U(1) << 8)
+#define MBP_DFE_GROUP_RESET     (MBP_U(1) << 9)
+#define MBP_DFE_GROUP_WR_ENABLE (MBP_U(1) << 12)
+#define MBP_DFE_GROUP_WR_RESET  (MBP_U(1) << 13)
 
 /* MBX */
 #define MBP_MBX_H2C_MSG(i)      (MBP_MBX_BASE + MBP_U(0x00) + MBP_U(4) * (i))
