@@ -110,6 +110,30 @@ again, and its lists of tests were not copied into the table.
    * - ``cover_fir_store_d8``
      - The same at decimation 8
      - ``top_dfe_fir``, ``top_dfe_circ``, ``dfe_channel``
+   * - ``cover_bank_meet_two``
+     - Two front-end channels ask for one bank in one cycle
+     - ``top_fe4_fir``, ``top_fe4_shared``, ``top_fe4_shared_backlog`` and 2 more
+   * - ``cover_bank_meet_four``
+     - All four channels ask for one bank in one cycle
+     - ``top_fe4_shared``, ``top_fe4_guard``
+   * - ``cover_wait_after_backlog``
+     - A channel whose outputs queued while FE did not hold their bank waits, once the bank is back, for a lower-numbered channel on it
+     - ``top_fe4_fir``, ``top_fe4_shared_backlog``
+   * - ``cover_rs_complete_none``
+     - A filter output completes no resampler output
+     - ``top_fe4_resamp``, ``top_fe4_step``
+   * - ``cover_rs_complete_two``
+     - A filter output completes two resampler outputs, which start 3 cycles apart
+     - ``top_fe4_resamp``, ``top_fe4_step``
+   * - ``cover_step_write_running``
+     - A ``DFE_RS_STEP`` write, to the channel's own register or through ``DFE_GROUP_STEP``, reaches an enabled channel out of reset with its resampler on
+     - ``top_fe4_step``
+   * - ``cover_group_ctrl_write``
+     - A ``DFE_GROUP_CTRL`` write is made
+     - ``top_fe4_fir``, ``top_fe4_resamp``, ``top_fe4_shared`` and 3 more
+   * - ``cover_guard_hold_waiting``
+     - The guard holds the interrupt two cycles after it saw an armed trigger that lies within ``EVT_GUARD`` of its running channel's guard index but more than ``EVT_GUARD`` ahead of its next index, which happens only while outputs wait in the output FIFO
+     - ``top_fe4_guard``
    * - ``cover_bfly_stage``
      - A butterfly element leaves the MAC pipeline
      - ``top_mac_fft``, ``top_mac_ops``, ``mac_datapath`` and 5 more
@@ -264,7 +288,19 @@ The two job points are bound to the top level, because they need the
 controller's execute and retire signals beside the trigger unit's fire.
 They are therefore not hit in the trigger unit's own testbench.
 
-The table holds 69 points. The rows of the eleven points added or changed
+The eight points of the four-channel front end, from
+``cover_bank_meet_two`` to ``cover_guard_hold_waiting``, are placed in
+``dv/bind/mbp_dfe_group_cover.sv`` and ``dv/bind/mbp_evt_guard_cover.sv``,
+which are bound to ``mbp_dfe`` and ``mbp_evt`` and therefore count in the
+top-level testbench only. A point inside a loop over the channels counts
+once for all channels. Their rows name the tests that hit them in one
+``make coverage`` run of only the six tests ``top_fe4_fir``,
+``top_fe4_resamp``, ``top_fe4_step``, ``top_fe4_shared``,
+``top_fe4_shared_backlog`` and ``top_fe4_guard``, in which all 12 seeds
+passed and all eight points were hit. That run used the RTL and tests
+before they were committed.
+
+The table holds 77 points. The rows of the eleven points added or changed
 after the run under Results (``cover_circ_wrap``,
 ``cover_trig_at_job_end``, ``cover_jump_mid_vector``, the four
 ``cover_fir_store`` points, ``cover_own_ctl_host``, ``cover_fire_at_wfi``,

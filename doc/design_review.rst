@@ -172,3 +172,65 @@ in the table below.
      - Low
      - The 4-point DFT takes a pipeline stage of its own, and the BFLY4 depth in the specification counts it.
      - ``make synth`` (MAC datapath met), ``make pnr PNR_UNIT=mbp_cmac``
+
+Four-antenna front end with a fractional resampler
+===================================================
+
+The plan of the four-channel front end, its fractional resampler, the
+shared banks and the new guard index was reviewed once, before design work,
+by a reviewer who had only the requirements, the plan and the
+specification's front-end and trigger sections. The reviewer checked the
+interpolation figures of the cubic and stepped the store cases through a
+small simulation of the planned scheduler. The findings and the tests that
+cover them are given in the table below, followed by two found while the
+feature was built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 33 7 30 23
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-21
+     - Decimation 1 with an ADC 5 ppm slow needs r = 1 - 5e-6, but r = 1 + STEP / 2^32 cannot go below 1, so the index time drifts by about 300 samples a second and an offset that changes sign cannot be followed.
+     - High
+     - r = 1/2 + STEP / 2^32, so r lies in [0.5, 1.5) with r = 1 in the middle. A filter output can then complete two outputs, and the two multipliers of a channel make the 12 products of two outputs in its 6 cycles.
+     - top_fe4_resamp (r just below and just above 1, r = 1/2, r near 3/2, decimation 8), top_fe4_step (a write that crosses r = 1, a group write to three lockstep channels), dfe_resamp (filter outputs 6 cycles apart at r = 1/2)
+   * - DR-22
+     - Channels 0 to 2 at decimation 2 and channel 3 at decimation 1 share a bank. Channel 3's sample waits 3 cycles and its next sample is stored 3 cycles later, so a guard that compared triggers with the stored index released the interrupt too late for the handler bound.
+     - High
+     - The guard compares triggers with the guard index, which counts an output that waits in the output FIFO as passed, and the handler bound is s x ``EVT_GUARD`` - 10 for the channel's shortest output spacing s. The stale and fire rules keep the stored index.
+     - top_fe4_guard (channel 3 waits 3 cycles, handler at the bound), top_fe4_guard_backlog (sweep after a hand-over backlog)
+   * - DR-23
+     - With two store lanes shared by four channels, channels 0 and 1 draining hand-over backlogs took both lanes for 9 cycles, so channel 3 lost a sample that its own FIFO would have absorbed.
+     - Medium
+     - Each channel keeps a crossbar port of its own (FE2 and FE3 are added). An output waits only when several channels meet on one bank in one cycle, lowest channel first.
+     - top_fe4_shared (four channels in lockstep on one bank pair with hand-overs), top_fe4_shared_decim (decimations 1 to 8 on one bank), top_fe4_shared_backlog (backlogs on two banks while the others run)
+   * - DR-24
+     - tau(n) = tau0 + n r over the sample index fails when ``DFE_COUNT`` starts at a large value, continues after a channel reset, wraps at 2^48, or after any STEP write.
+     - Medium
+     - tau is counted over the outputs since the channel left reset, tau(k+1) = tau(k) + r with the ratio in effect, and the index is n0 + k.
+     - top_fe4_wrap (counters near 2^48 - 1 with the resampler on, a reset that continues the index, a trigger across the wrap)
+   * - DR-25
+     - At r = 1.5 one filter output in three completes no resampler output. Under the release 1.0 hold rule such an output is never stored or lost, so a disabled channel counts as running forever and holds the interrupt.
+     - Medium
+     - A resampler output is held from its start until it is stored or lost. Filter outputs that complete none, or wait in the delay line, are not held.
+     - top_fe4_disable (a channel near r = 1.5 disabled with a trigger near its index)
+   * - DR-26
+     - The plan called the branch filters adds and shifts, gave a range down to a sixteenth of the antenna rate, and avoided waits with bases that differ modulo 4, against the row alignment of the DMA and of circular streams.
+     - Low
+     - The scaling by 1/6 is one constant multiply, the range is twice to a twelfth of the antenna rate, and lockstep channels on one bank store in consecutive cycles.
+     - top_fe4_shared (stores of one index in four consecutive cycles), ``make synth`` of the front end
+   * - D-2
+     - The planned slots of the resampler's two multipliers (first output in f+1, f+3, f+5, second in f+4, f+6, f+8) put two products on one multiplier when filter outputs arrive 7 cycles apart and the earlier completes two outputs.
+     - Medium
+     - The second output's products run in f+2, f+4 and f+6, and its result waits for its ready cycle, so a filter output uses the multipliers in f+1 to f+6 only. A checker asserts that no two products share a cycle.
+     - dfe_resamp (irregular filter-output spacing), the resampler checker in every top-level test
+   * - D-3
+     - A guard index equal to the stored index in every store cycle steps back while a backlog drains, so a handler at the bound let the interrupt in and a job started late.
+     - Medium
+     - In a store cycle the guard index is the stored index only when no output waits in the output FIFO.
+     - top_fe4_guard_backlog

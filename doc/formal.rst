@@ -6,13 +6,14 @@ Marbach-BBP Formal Proofs
 
 Four units carry properties that simulation checks poorly: the crossbar's
 ownership table and read returns, the vector queue of the ALU cluster
-sequencer, the job start of the trigger unit and the buffer writes of a
-front-end channel. Each is proved with SymbiYosys on the RTL as it is
-built, at full size, because none of these units has a size parameter (8
-banks, 9 ports, a queue of 4 entries, 16 triggers, and FIFOs of 4 and 8
-entries). ``make formal`` runs every proof file in ``dv/formal``, with its
-tasks side by side (``TEST_JOBS`` at a time), and fails when a proof or a
-reachability check fails or leaves no result.
+sequencer, the job start and interrupt guard of the trigger unit and the
+buffer writes of two front-end channels that share banks. Each is proved
+with SymbiYosys on the RTL as it is built, at full size, because none of
+these units has a size parameter (8 banks, 9 ports, a queue of 4 entries,
+16 triggers, and FIFOs of 4 and 8 entries). ``make formal`` runs every
+proof file in ``dv/formal``, with its tasks side by side (``TEST_JOBS`` at
+a time), and fails when a proof or a reachability check fails or leaves no
+result.
 
 Proof set-up
 ============
@@ -25,9 +26,11 @@ hold inputs to their legal protocol. Hard reset is asserted in the first
 cycle and released for the rest of every trace, so a hard reset in mid-run
 is not proved. The same properties run in
 simulation as concurrent assertions, in ``dv/bind/mbp_xbar_formal_sva.sv``,
-``dv/bind/mbp_vseq_formal_sva.sv`` and ``dv/bind/mbp_dfe_formal_sva.sv``
-for the crossbar, the sequencer and the front-end channel, and in the
-trigger unit's own checker ``dv/bind/mbp_evt_chk.sv``.
+``dv/bind/mbp_vseq_formal_sva.sv``, ``dv/bind/mbp_dfe_formal_sva.sv`` and
+``dv/bind/mbp_dfe_share_sva.sv`` for the crossbar, the sequencer, the
+front-end channel and the store order of the four channels, and in the
+trigger unit's own checker ``dv/bind/mbp_evt_chk.sv`` and
+``dv/bind/mbp_evt_formal_sva.sv``.
 
 Every proof file has two tasks. The prove task proves the assertions, and
 the cover task shows that the cases the assertions talk about are reached,
@@ -181,7 +184,10 @@ Harness
 
 The front end, the register bus, the controller's wait flag and the
 interrupt sources are free, so triggers are armed, fire and are cleared in
-every order the register writes allow.
+every order the register writes allow. The next and guard indices and the
+running states of the four channels are free in every cycle. A free input,
+held for the whole trace, picks the trigger that the guard property
+watches.
 
 Properties
 ----------
@@ -203,53 +209,80 @@ opens it, and its start or a core reset closes it.
      - A job start names exactly one trigger
    * - ``start_after_fire``
      - A trigger starts only while open, so every start has its own earlier fire
+   * - ``guard_holds_interrupt``
+     - The external interrupt is not allowed in cycle c when the watched trigger was armed in c-2, its channel was running in c-3, and its index of c-2 lay before or at most ``EVT_GUARD`` samples (as of c-2) ahead of the channel's guard index of c-3
+
+The guard property computes the distance with a plain 48-bit subtraction
+and counts a distance of 2^47 or more as before the guard index, as the
+interface specification (section Trigger timing) does. Because the watched
+trigger is free, the property holds for every trigger. In simulation,
+``dv/bind/mbp_evt_formal_sva.sv`` checks it for all 16 triggers in every
+cycle.
+
+The induction step needs two lemmas on the start queue, which are proof
+aids and are not run in simulation: the open triggers are exactly the
+pending ones (``pending_q``), and a registered head (``head_valid_q``)
+names a pending trigger (``head_trig_q``). The guard property needs no
+lemma, because a depth of 3 reaches back past the guard's pipeline.
 
 Left out
 --------
 
 The proof does not cover start timing and lateness, the order among
-pending starts, arming, the stale and missed bits, the interrupt guard or
-the interrupt controller.
+pending starts, arming, the stale and missed bits, the release of the
+interrupt by the guard (a trigger that does not hold it), the hold by a
+fired trigger or the interrupt controller.
 
-Front-end channel
-=================
+Front-end channels
+==================
 
 Harness
 -------
 
-One channel (``mbp_dfe_chan``) is proved. The two channels of ``mbp_dfe``
-are two instances of it and share only the register page. The filter's
-result is cut to a free value in the proof script, so the proof covers the
-channel's timing, indices, buffer addresses and overruns but not the sample
-values. The filter's slot counter and output pipeline stay in the model.
+The harness instantiates the whole front end (``mbp_dfe``) and proves
+channels 0 and 1, which can name the same banks. The register page's
+outputs are cut to free values in the proof script, so every channel
+setting and counter preset write is free in every cycle and only the
+programming rules below restrict them. Channels 2 and 3 stay in the model
+with free settings, but being higher-numbered they never hold back channel
+0 or 1, and no property names them. The filter's result and the
+resampler's outputs are cut to free values as well, so the proof covers the
+channels' timing, indices, buffer addresses, overruns and store order but
+not the sample values. The filter's slot counter and output pipeline stay
+in the model.
 
-The antenna input, the filter taps and coefficients, the channel's enable
-and reset, and the counter preset writes are free in every cycle, and every
-decimation (1, 2, 4 and 8) and segment length is allowed. The proof assumes
-only the programming rules of the interface specification (section Front
-end): the banks, segment length and base are written while the channel is
-in reset, the decimation also in the write that ends the reset, and the base
-is a multiple of the segment length. The harness holds the owner table in
-effect as a register that takes each pending change in the next cycle, with
-the pending bits and the pending owner free, so FE gains and loses any bank
-in any cycle.
+Both antenna inputs, both channels' enables and resets and the owner
+changes are free, and every decimation (1, 2, 4 and 8) and segment length
+is allowed. The proof assumes only the programming rules of the interface
+specification (section Front end): the banks, segment length and base are
+written while the channel is in reset, the decimation also in the write
+that ends the reset, and the base is a multiple of the segment length. The
+resampler is held off (``DFE_RS_CTRL.ENABLE`` = 0). The harness holds the
+owner table in effect as a register that takes each pending change in the
+next cycle, with the pending bits and the pending owner free, so FE gains
+and loses any bank in any cycle.
 
-The properties compare the channel with a reference model
-(``dv/formal/mbp_dfe_ref.sv``) written from the sections Channel timing,
-Buffer and Channel control of the interface specification. It counts the
-input FIFO level and which entries complete an output, the decimation phase,
-the filter's busy cycles, the outputs in the 11-cycle filter pipeline, and
-the output FIFO level with the segment of each waiting output, which gives
-its bank. A free input picks one accepted input beat that completes an
-output, and the model follows that output to its store or its loss with the
-index it must have. Because the pick is free, a property about the watched
-output holds for every output.
+The properties compare each channel with its own instance of a reference
+model (``dv/formal/mbp_dfe_ref.sv``) written from the sections Channel
+timing, Store and output FIFO, Indices for the trigger unit, Buffer and
+Channel control of the interface specification. It counts the input FIFO
+level and which entries complete an output, the decimation phase, the
+filter's busy cycles, the outputs in the 11-cycle filter pipeline, and the
+output FIFO level with the segment of each waiting output, which gives its
+bank. Channel 1's model also takes the bank that channel 0 steps into in
+the same cycle, which its oldest output must then leave alone. A free input
+of each channel picks one accepted input beat that completes an output, and
+the model follows that output to its store or its loss with the index it
+must have. Because the pick is free, a property about the watched output
+holds for every output.
 
 Properties
 ----------
 
-The table below lists the front-end channel properties. A step presented in
-cycle p enters its bank in cycle p+1.
+The table below lists the properties of each channel. A step presented in
+cycle p enters its bank in cycle p+1. An output is due when it is the
+oldest of its channel, it is ready and FE will hold its bank in the entry
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -266,11 +299,15 @@ cycle p enters its bank in cycle p+1.
    * - ``one_sample_write``
      - Every step is a write of one sample that opens a stream
    * - ``step_when_due``
-     - A step is presented exactly when the model lets the oldest ready output enter its bank in the next cycle
+     - A step is presented exactly when an output is due and no lower-numbered channel steps into its bank in that cycle
    * - ``step_bank``
      - The step goes to the bank that the model gives for that output
    * - ``step_into_fe_bank``
      - A step enters its bank only while FE is the owner in effect
+   * - ``one_store_per_bank``
+     - No step goes to a bank that a lower-numbered channel steps into in the same cycle
+   * - ``lower_channel_first``
+     - A due output is held back only in a cycle in which a lower-numbered channel steps into its bank
    * - ``stored_on_entry``
      - A stored sample is reported to the trigger unit exactly in the cycle its step enters the bank
    * - ``trigger_running``
@@ -279,6 +316,14 @@ cycle p enters its bank in cycle p+1.
      - The watched output of index n goes to offset base + (n mod len) of the first bank when floor(n / len) is even and of the second when it is odd
    * - ``watch_index_stored``
      - The index reported for the watched output is n0 + k, counted by the model from the counter preset
+   * - ``guard_index_value``
+     - The guard index is the stored sample's index in a store cycle that leaves the output FIFO empty, ``DFE_COUNT`` in channel reset, and otherwise the index of the oldest output in the filter pipeline, or of the next one when the pipeline is empty
+   * - ``guard_is_next_when_empty``
+     - The next index equals the guard index whenever the output FIFO is empty, and in channel reset outside a store cycle
+   * - ``next_index_waiting``
+     - While the watched output is the oldest in the output FIFO, the next index is its index, unless a sample is stored
+   * - ``guard_not_before_next``
+     - While the watched output is the oldest in the output FIFO and in the cycle it is stored, out of channel reset, the guard index is not before the next index (their difference modulo 2^48 is below 2^47)
    * - ``overrun_when_lost``
      - The overrun is raised exactly in the cycle of a lost input beat and in the ready cycle of a lost output
    * - ``lost_output_index``
@@ -288,20 +333,48 @@ cycle p enters its bank in cycle p+1.
 
 ``step_when_due`` ties every step to exactly one output of the model, and
 the watched properties check the index and address of whichever output is
-picked. Together they show that each output is stored exactly once, in index
-order and at its own address, or is reported as lost, and that no output is
-stored later than the rule of section Channel timing allows. With an idle
-filter and a bank that FE holds, that is 12 cycles after the completing
+picked. Together they show that each output of both channels is stored
+exactly once, in index order and at its own address, or is reported as
+lost, that no two stores enter one bank in one cycle, that channel 0 goes
+first, and that no output is stored later than the rule of section Channel
+timing and the store order allow. With an idle filter and a bank that FE
+holds and channel 0 does not take, that is 12 cycles after the completing
 beat.
 
-In simulation the same model runs in ``dv/bind/mbp_dfe_formal_sva.sv``,
-which watches the next completing beat as soon as the last watched output is
-stored, lost or dropped, and checks the input rules as assertions
-(``base_on_segment`` and ``config_held_while_running``).
+In a store cycle with outputs waiting behind the stored one, the guard
+index stays at the oldest output being computed, while the interface
+specification (section Indices for the trigger unit) puts both indices at
+the stored sample's index. Going back to the stored index for that cycle
+would let the guard release the interrupt while a backlog drains. The RTL
+and the reference model of the block both keep the guard index, and the
+property follows them.
 
-The properties name only the channel's ports. The induction step also needs
-lemmas on the channel's own state, which tie the model to the internal
-signals listed below. The lemmas are proof aids and are not run in
+The guard index moves ahead of the next index by one for every output that
+waits in the output FIFO and every output lost behind it. An output that
+waited while 2^47 later outputs arrived would therefore put the guard index
+before the next index. That takes more than 2^47 lost outputs behind one
+waiting output, over 26 days at one output a sample at 61.44 Msps, so the
+proof assumes that a watched output waits for fewer than 2^47 - 1 arrivals
+(``watch_lead_bound``).
+
+In simulation the same model runs in ``dv/bind/mbp_dfe_formal_sva.sv``,
+bound to every channel, which watches the next completing beat as soon as
+the last watched output is stored, lost or dropped, and checks the input
+rules as assertions (``base_on_segment`` and ``config_held_while_running``).
+There the model learns of a lower channel on the same bank from the
+channel's yield input, and ``guard_not_before_next`` and
+``guard_is_next_when_empty`` are checked in every cycle against the
+channel's own output FIFO. ``dv/bind/mbp_dfe_share_sva.sv``, bound to the
+front end, checks ``one_store_per_bank`` over all four ports and, as
+``lower_channel_first``, that each channel steps exactly when it asks for
+its bank and no lower-numbered channel steps into that bank. While the
+resampler is on, the model's timing does not apply, so only the checks that
+do not use it stay on, and the model takes the channel's counter in the
+next channel reset.
+
+The properties name only the channels' ports. The induction step also
+needs lemmas on each channel's own state, which tie the model to the
+internal signals listed below. The lemmas are proof aids and are not run in
 simulation.
 
 .. list-table::
@@ -321,6 +394,9 @@ simulation.
    * - ``out_lost_q``, ``out_lost_index_q``
      - Lost output report
 
+A further lemma on the model alone keeps the distance from a waiting
+watched output to the next arriving output below 2^47.
+
 The offset lemma is written bit by bit (the bits under the segment mask
 follow the index and the others equal the base), which needs the base to be
 a multiple of the segment length. Written with an adder, the induction step
@@ -329,11 +405,12 @@ did not finish in the time that CI allows.
 Left out
 --------
 
-The proof does not cover the sample values, the register page (the sticky
-overrun bit, the first lost index in ``DFE_LOST`` and the interrupt), the
-next index reported to the trigger unit, a hard reset in mid-run, and two
-channels that name one bank. A disabled channel is only checked to hold
-``tready`` low, because it still finishes the samples it has taken. When the
-channel is put in reset in the ready cycle of a lost output, the model
-raises no overrun, because the reset drops that output, which the interface
-specification does not state.
+The proof does not cover the sample values, the resampler (its outputs,
+their timing and the counter with it on), the register page (the group
+registers, the sticky overrun bit, the first lost index in ``DFE_LOST`` and
+the interrupt), channels 2 and 3, and a hard reset in mid-run. The store
+order of four channels is checked in simulation only. A disabled channel is
+only checked to hold ``tready`` low, because it still finishes the samples
+it has taken. When the channel is put in reset in the ready cycle of a lost
+output, the model raises no overrun, because the reset drops that output,
+as the interface specification states (section Store and output FIFO).

@@ -2396,8 +2396,8 @@ sets ``DFE_STATUS`` bit 0, records the first lost output index in
 is missing from x(j). With the resampler off, the index recorded for it is
 the index of the next output that the filter completes, the first output
 whose inputs span the gap. With the resampler on, it is the index of the
-next output that has not started in the cycle of the beat, so every output
-that can depend on the gap is at or after it. A lost output keeps its
+first output that starts after the cycle of the beat, so every output that
+can depend on the gap is at or after it. A lost output keeps its
 index, so the next output's index is one higher. Every other sample is
 stored exactly once.
 
@@ -2429,10 +2429,12 @@ ready. The start of a filter output is the cycle u in which the filter
 takes its completing input, and that of a resampler output is given in
 `Resampler timing`_.
 
-* In a cycle in which the channel reports a stored sample, both indices
-  equal that sample's index.
+* In a cycle in which the channel reports a stored sample, the next index
+  is that sample's index. The guard index is that sample's index too when
+  no output waits in the output FIFO in that cycle, and follows the rules
+  below otherwise, so it never steps back while a backlog drains.
 * While the channel is in reset, both indices are ``DFE_COUNT``, including
-  a value written during the reset.
+  a value written during the reset, apart from the store cycle above.
 * Otherwise the next index is the index of the oldest output in the output
   FIFO, or, when the FIFO is empty, of the oldest output being computed, or,
   when none is, of the next output to be computed.

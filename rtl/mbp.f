@@ -64,6 +64,7 @@ rtl/dma/mbp_dma_wr.sv
 rtl/dfe/mbp_dfe.sv
 rtl/dfe/mbp_dfe_chan.sv
 rtl/dfe/mbp_dfe_fir.sv
+rtl/dfe/mbp_dfe_resamp.sv
 rtl/dfe/mbp_dfe_regs.sv
 rtl/evt/mbp_evt.sv
 rtl/evt/mbp_evt_irq.sv

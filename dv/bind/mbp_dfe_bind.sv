@@ -17,7 +17,7 @@ bind mbp_dfe_chan mbp_dfe_chk u_dfe_chk (
     .out_pop      (out_pop),
     .out_full     (out_full),
     .out_empty    (out_empty),
-    .arrive       (fir_valid),
+    .arrive       (arrive),
     .arrive_index (arrival.index),
     .lost         (out_lost),
     .overrun      (overrun_o),
@@ -29,7 +29,9 @@ bind mbp_dfe_chan mbp_dfe_chk u_dfe_chk (
     .owner        (own.owner),
     .fe_refused   (own.refused[OWNER_FE]),
     .stored       (stored_o),
-    .running      (running_o)
+    .running      (running_o),
+    .next_index   (next_index_o),
+    .guard_index  (guard_index_o)
 );
 
 bind mbp_dfe_chan mbp_dfe_cover u_dfe_cover (

@@ -40,8 +40,10 @@ module mbp_dfe_chk
     input logic                   fe_refused,
 
     // Trigger unit reports
-    input logic stored,
-    input logic running
+    input logic                      stored,
+    input logic                      running,
+    input logic [SAMPLE_INDEX_W-1:0] next_index,
+    input logic [SAMPLE_INDEX_W-1:0] guard_index
 );
 
   typedef logic [SAMPLE_INDEX_W-1:0] index_t;
@@ -103,6 +105,18 @@ module mbp_dfe_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni || in_reset) lost |=> overrun)
   else mbp_tb_pkg::note_error($sformatf("%m: lost output without an overrun"));
 
+  logic input_lost;
+
+  assign input_lost = tvalid && tready && in_full;
+
+  lost_input_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) input_lost |-> overrun)
+  else mbp_tb_pkg::note_error($sformatf("%m: lost input beat without an overrun"));
+
+  overrun_only_on_loss :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) overrun |-> input_lost || $past(lost))
+  else mbp_tb_pkg::note_error($sformatf("%m: overrun without a lost sample"));
+
   // ==========================================================================
   // Running report
   // ==========================================================================
@@ -124,6 +138,23 @@ module mbp_dfe_chk
   running_starts_enabled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !running ##1 running |-> enable && !in_reset)
   else mbp_tb_pkg::note_error($sformatf("%m: running without an enable"));
+
+  // ==========================================================================
+  // Trigger indices
+  // ==========================================================================
+
+  // Index x is before y when (y - x) mod 2^48 lies in 1 to 2^47
+  index_t guard_lag;
+
+  assign guard_lag = next_index - guard_index;
+
+  guard_not_before_next :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      guard_lag == '0 || (guard_lag[SAMPLE_INDEX_W-1] && guard_lag[SAMPLE_INDEX_W-2:0] != '0))
+  else
+    mbp_tb_pkg::note_error(
+        $sformatf(
+        "%m: guard index %0h before next index %0h", $sampled(guard_index), $sampled(next_index)));
 
   // ==========================================================================
   // Index continuity

@@ -15,6 +15,8 @@ bind mbp_dfe_chan mbp_dfe_formal_sva u_dfe_formal_sva (
     .owner_i        (own.owner),
     .pending_i      (own.pending),
     .pending_owner_i(own.pending_owner),
+    .yield_i        (yield_i),
+    .request_bank_i (request_bank_o),
     .req_i          (port.req),
     .open_i         (port.open),
     .write_i        (port.write),
@@ -23,7 +25,10 @@ bind mbp_dfe_chan mbp_dfe_formal_sva u_dfe_formal_sva (
     .count_step_i   (port.count),
     .stored_i       (stored_o),
     .stored_index_i (stored_index_o),
+    .next_index_i   (next_index_o),
+    .guard_index_i  (guard_index_o),
     .running_i      (running_o),
     .overrun_i      (overrun_o),
-    .lost_index_i   (lost_index_o)
+    .lost_index_i   (lost_index_o),
+    .out_empty_i    (u_out_fifo.empty_o)
 );

@@ -22,6 +22,6 @@ bind mbp_evt mbp_evt_cover u_evt_cover (
     .start_i       (job.start),
     .fire_i        (u_trig.fire),
     .started_i     (u_trig.started),
-    .status_set_i  (irq_set),
-    .status_clear_i(status_clear)
+    .status_set_i  (irq_set[mbp_pkg::NUM_IRQ-1:0]),
+    .status_clear_i(status_clear[mbp_pkg::NUM_IRQ-1:0])
 );

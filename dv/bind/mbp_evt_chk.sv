@@ -4,6 +4,7 @@
 
 module mbp_evt_chk
   import mbp_pkg::*;
+  import mbp_evt_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -17,9 +18,9 @@ module mbp_evt_chk
     input logic [NUM_TRIGGERS-1:0] armed,
 
     // Interrupt output
-    input logic               irq_o,
-    input logic [NUM_IRQ-1:0] status,
-    input logic [NUM_IRQ-1:0] en_host
+    input logic                   irq_o,
+    input logic [NUM_SOURCES-1:0] status,
+    input logic [NUM_SOURCES-1:0] en_host
 );
 
   // A fire is decided two cycles after its sample is stored, and its start is

@@ -14,6 +14,8 @@ bind mbp_xbar mbp_xbar_formal_sva u_xbar_formal_sva (
     .owner_i(owner),
     .pending_i(own.pending),
     .port_req_i({
+      ports[10].req,
+      ports[9].req,
       ports[8].req,
       ports[7].req,
       ports[6].req,
@@ -25,6 +27,8 @@ bind mbp_xbar mbp_xbar_formal_sva u_xbar_formal_sva (
       ports[0].req
     }),
     .port_open_i({
+      ports[10].open,
+      ports[9].open,
       ports[8].open,
       ports[7].open,
       ports[6].open,
@@ -36,6 +40,8 @@ bind mbp_xbar mbp_xbar_formal_sva u_xbar_formal_sva (
       ports[0].open
     }),
     .port_write_i({
+      ports[10].write,
+      ports[9].write,
       ports[8].write,
       ports[7].write,
       ports[6].write,
@@ -47,6 +53,8 @@ bind mbp_xbar mbp_xbar_formal_sva u_xbar_formal_sva (
       ports[0].write
     }),
     .port_bank_i({
+      ports[10].bank,
+      ports[9].bank,
       ports[8].bank,
       ports[7].bank,
       ports[6].bank,
@@ -58,6 +66,8 @@ bind mbp_xbar mbp_xbar_formal_sva u_xbar_formal_sva (
       ports[0].bank
     }),
     .port_desc_i({
+      ports[10].desc,
+      ports[9].desc,
       ports[8].desc,
       ports[7].desc,
       ports[6].desc,
@@ -69,6 +79,8 @@ bind mbp_xbar mbp_xbar_formal_sva u_xbar_formal_sva (
       ports[0].desc
     }),
     .port_count_i({
+      ports[10].count,
+      ports[9].count,
       ports[8].count,
       ports[7].count,
       ports[6].count,

@@ -1,5 +1,5 @@
 // ============================================================================
-// mbp_dfe_formal_top.sv  Front-end channel proof harness
+// mbp_dfe_formal_top.sv  Front-end shared-bank proof harness
 // ============================================================================
 
 module mbp_dfe_formal_top
@@ -9,27 +9,40 @@ module mbp_dfe_formal_top
     input logic clk_i,
     input logic rst_ni,
 
-    // Configuration and counter preset
-    input dfe_cfg_t             cfg_i,
-    input coef_set_t            coefs_i,
-    input logic                 count_lo_we_i,
-    input logic                 count_hi_we_i,
-    input logic      [XLEN-1:0] count_wdata_i,
+    // Register bus, of which only the write data reaches the channels
+    input logic              reg_req_i,
+    input logic              reg_we_i,
+    input logic [REG_AW-1:0] reg_addr_i,
+    input logic [  XLEN-1:0] reg_wdata_i,
 
-    // Antenna input
-    input logic [SAMPLE_W-1:0] tdata_i,
-    input logic                tvalid_i,
+    // Antenna inputs
+    input logic [SAMPLE_W-1:0] tdata0_i,
+    input logic                tvalid0_i,
+    input logic [SAMPLE_W-1:0] tdata1_i,
+    input logic                tvalid1_i,
 
     // Ownership changes
     input logic   [NUM_BANKS-1:0] pending_i,
     input owner_e                 pending_owner_i,
 
-    // Watched output
-    input logic pick_i
+    // Watched output of each channel
+    input logic pick0_i,
+    input logic pick1_i
 );
 
+  mbp_regbus_if regbus ();
   mbp_own_if own ();
-  mbp_bank_if port ();
+  mbp_bank_if port0 ();
+  mbp_bank_if port1 ();
+  mbp_bank_if port2 ();
+  mbp_bank_if port3 ();
+  mbp_evt_if evt ();
+
+  assign regbus.req   = reg_req_i;
+  assign regbus.we    = reg_we_i;
+  assign regbus.host  = 1'b0;
+  assign regbus.addr  = reg_addr_i;
+  assign regbus.wdata = reg_wdata_i;
 
   // ==========================================================================
   // Ownership in effect
@@ -52,45 +65,74 @@ module mbp_dfe_formal_top
   assign own.pending       = pending_i;
   assign own.pending_owner = pending_owner_i;
   assign own.refused       = '0;
-  assign port.rvalid       = 1'b0;
-  assign port.rcount       = '0;
-  assign port.rdata        = '0;
-  assign port.refused      = 1'b0;
+
+  assign port0.rvalid      = 1'b0;
+  assign port0.rcount      = '0;
+  assign port0.rdata       = '0;
+  assign port0.refused     = 1'b0;
+  assign port1.rvalid      = 1'b0;
+  assign port1.rcount      = '0;
+  assign port1.rdata       = '0;
+  assign port1.refused     = 1'b0;
+  assign port2.rvalid      = 1'b0;
+  assign port2.rcount      = '0;
+  assign port2.rdata       = '0;
+  assign port2.refused     = 1'b0;
+  assign port3.rvalid      = 1'b0;
+  assign port3.rcount      = '0;
+  assign port3.rdata       = '0;
+  assign port3.refused     = 1'b0;
+
+  // Bank that channel 0 steps into, which channel 1 must leave alone
+  logic [NUM_BANKS-1:0] taken_by_0;
+
+  always_comb begin
+    taken_by_0 = '0;
+    if (port0.req) begin
+      taken_by_0[port0.bank] = 1'b1;
+    end
+  end
 
   // ==========================================================================
-  // Channel
+  // Front end
   // ==========================================================================
   /* verilator lint_off UNUSEDSIGNAL */
-  index_t count;
-  logic   tready;
-  logic   stored;
-  index_t stored_index;
-  index_t next_index;
-  logic   running;
-  logic   overrun;
-  index_t lost_index;
+  logic tready0;
+  logic tready1;
+  logic tready2;
+  logic tready3;
+  logic overrun0;
+  logic overrun1;
+  logic overrun2;
+  logic overrun3;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  mbp_dfe_chan u_chan (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .cfg_i         (cfg_i),
-      .coefs_i       (coefs_i),
-      .count_lo_we_i (count_lo_we_i),
-      .count_hi_we_i (count_hi_we_i),
-      .count_wdata_i (count_wdata_i),
-      .count_o       (count),
-      .tdata_i       (tdata_i),
-      .tvalid_i      (tvalid_i),
-      .tready_o      (tready),
-      .own           (own),
-      .port          (port),
-      .stored_o      (stored),
-      .stored_index_o(stored_index),
-      .next_index_o  (next_index),
-      .running_o     (running),
-      .overrun_o     (overrun),
-      .lost_index_o  (lost_index)
+  mbp_dfe u_dfe (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .regbus              (regbus),
+      .own                 (own),
+      .port0               (port0),
+      .port1               (port1),
+      .port2               (port2),
+      .port3               (port3),
+      .evt                 (evt),
+      .s_axis_ant0_tdata_i (tdata0_i),
+      .s_axis_ant0_tvalid_i(tvalid0_i),
+      .s_axis_ant0_tready_o(tready0),
+      .s_axis_ant1_tdata_i (tdata1_i),
+      .s_axis_ant1_tvalid_i(tvalid1_i),
+      .s_axis_ant1_tready_o(tready1),
+      .s_axis_ant2_tdata_i ('0),
+      .s_axis_ant2_tvalid_i(1'b0),
+      .s_axis_ant2_tready_o(tready2),
+      .s_axis_ant3_tdata_i ('0),
+      .s_axis_ant3_tvalid_i(1'b0),
+      .s_axis_ant3_tready_o(tready3),
+      .irq_ovr0_o          (overrun0),
+      .irq_ovr1_o          (overrun1),
+      .irq_ovr2_o          (overrun2),
+      .irq_ovr3_o          (overrun3)
   );
 
 endmodule

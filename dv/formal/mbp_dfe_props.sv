@@ -5,7 +5,9 @@
 module mbp_dfe_props
   import mbp_pkg::*;
   import mbp_dfe_pkg::*;
-(
+#(
+    parameter int unsigned CHANNEL = 0
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -20,10 +22,12 @@ module mbp_dfe_props
     input logic tvalid_i,
     input logic tready_i,
 
-    // Ownership in effect
+    // Ownership in effect, and the banks that lower-numbered channels step
+    // into in this cycle
     input owner_e [NUM_BANKS-1:0] owner_i,
     input logic   [NUM_BANKS-1:0] pending_i,
     input owner_e                 pending_owner_i,
+    input logic   [NUM_BANKS-1:0] taken_i,
 
     // Buffer write step
     input logic                req_i,
@@ -33,9 +37,11 @@ module mbp_dfe_props
     input logic [OFFSET_W-1:0] offset_i,
     input logic [         2:0] count_step_i,
 
-    // Trigger report and overrun
+    // Trigger reports and overrun
     input logic   stored_i,
     input index_t stored_index_i,
+    input index_t next_index_i,
+    input index_t guard_index_i,
     input logic   running_i,
     input logic   overrun_i,
     input index_t lost_index_i,
@@ -81,6 +87,11 @@ module mbp_dfe_props
     end
   end
 
+  // The resampler is held off, and its outputs are free in the proof
+  always_comb begin
+    resampler_off : assume (!cfg_i.rs_enable);
+  end
+
   // The buffer and decimation settings are written only in channel reset, and
   // the base is a multiple of the segment length. The write that ends the
   // reset also sets the decimation.
@@ -109,13 +120,17 @@ module mbp_dfe_props
   logic                   running;
   logic                   holding;
   logic                   in_lost;
+  logic                   due;
   logic                   present;
   logic   [   BANK_W-1:0] present_bank;
   logic                   out_lost;
   logic                   overrun;
   index_t                 count;
   index_t                 accept_count;
+  index_t                 front;
+  logic                   out_empty;
   logic                   watch_present;
+  logic                   watch_waiting;
   logic                   watch_stored;
   logic                   watch_lost;
   index_t                 watch_index;
@@ -134,19 +149,26 @@ module mbp_dfe_props
       .count_lo_we_i  (count_lo_we_i),
       .count_hi_we_i  (count_hi_we_i),
       .count_wdata_i  (count_wdata_i),
+      .count_sync_i   (1'b0),
+      .count_value_i  (count_i),
       .tvalid_i       (tvalid_i),
       .fe_next_i      (fe_next),
+      .taken_i        (taken_i),
       .pick_i         (pick_i),
       .running_o      (running),
       .holding_o      (holding),
       .in_lost_o      (in_lost),
+      .due_o          (due),
       .present_o      (present),
       .present_bank_o (present_bank),
       .out_lost_o     (out_lost),
       .overrun_o      (overrun),
       .count_o        (count),
       .accept_count_o (accept_count),
+      .front_o        (front),
+      .out_empty_o    (out_empty),
       .watch_present_o(watch_present),
+      .watch_waiting_o(watch_waiting),
       .watch_stored_o (watch_stored),
       .watch_lost_o   (watch_lost),
       .watch_index_o  (watch_index),
@@ -164,6 +186,13 @@ module mbp_dfe_props
     req_q  <= rst_ni && req_i;
     bank_q <= bank_i;
   end
+
+  // Watch states in the reference's encoding
+  localparam logic [2:0] WATCH_INPUT = 3'd1;
+  localparam logic [2:0] WATCH_FILTER = 3'd2;
+  localparam logic [2:0] WATCH_OUTPUT = 3'd3;
+  localparam logic [2:0] WATCH_ENTER = 3'd4;
+  localparam logic [2:0] WATCH_LOST = 3'd5;
 
   // ==========================================================================
   // Antenna input and reset
@@ -195,6 +224,54 @@ module mbp_dfe_props
   end
 
   // ==========================================================================
+  // Shared banks
+  // ==========================================================================
+  always_comb begin
+    if (!init_q) begin
+      one_store_per_bank : assert (!(req_i && taken_i[bank_i]));
+      lower_channel_first : assert (!(due && !req_i) || taken_i[present_bank]);
+    end
+  end
+
+  // ==========================================================================
+  // Trigger indices
+  // ==========================================================================
+  localparam int unsigned INDEX_MSB = SAMPLE_INDEX_W - 1;
+
+  // A store with outputs waiting behind it leaves the guard index where it
+  // is, so the guard does not release the interrupt for one cycle
+  index_t guard_lead;
+  index_t guard_expected;
+
+  assign guard_lead     = guard_index_i - next_index_i;
+  assign guard_expected = (stored_i && out_empty) ? stored_index_i : cfg_i.reset ? count_i : front;
+
+  always_comb begin
+    if (!init_q) begin
+      guard_index_value : assert (guard_index_i == guard_expected);
+      guard_is_next_when_empty :
+      assert (!(out_empty || (cfg_i.reset && !stored_i)) || (next_index_i == guard_index_i));
+      next_index_waiting : assert (!watch_waiting || stored_i || (next_index_i == watch_index));
+      guard_not_before_next :
+      assert (!(((watch_waiting && !stored_i) || watch_stored) && !cfg_i.reset) ||
+              !guard_lead[INDEX_MSB]);
+    end
+  end
+
+  // An output that waits while 2^47 later outputs arrive would put the guard
+  // index before the next index. Only outputs lost behind it can arrive that
+  // long, so such traces are left out.
+  index_t watch_lead;
+
+  assign watch_lead = u_ref.front_q - u_ref.watch_index_q;
+
+  always_comb begin
+    if (!init_q && (3'(u_ref.watch_q) == WATCH_OUTPUT) && u_ref.ready) begin
+      watch_lead_bound : assume (watch_lead != {1'b0, {INDEX_MSB{1'b1}}});
+    end
+  end
+
+  // ==========================================================================
   // Overruns
   // ==========================================================================
   always_comb begin
@@ -212,13 +289,6 @@ module mbp_dfe_props
   // These relate the reference to the channel's queues, filter control and
   // counters. They are proof aids and are not checked in simulation.
   localparam int unsigned READY_STAGE = 9;
-
-  // Watch states in the reference's encoding
-  localparam logic [2:0] WATCH_INPUT = 3'd1;
-  localparam logic [2:0] WATCH_FILTER = 3'd2;
-  localparam logic [2:0] WATCH_OUTPUT = 3'd3;
-  localparam logic [2:0] WATCH_ENTER = 3'd4;
-  localparam logic [2:0] WATCH_LOST = 3'd5;
 
   logic [1:0] in_flight;
   logic [1:0] ahead_of_watch;
@@ -275,6 +345,9 @@ module mbp_dfe_props
       end
       if (3'(u_ref.watch_q) == WATCH_OUTPUT) begin
         lemma_watch_output : assert (u_ref.watch_pos_q < u_ref.out_level_q);
+      end
+      if ((3'(u_ref.watch_q) == WATCH_OUTPUT) || (3'(u_ref.watch_q) == WATCH_ENTER)) begin
+        lemma_watch_lead : assert (!watch_lead[INDEX_MSB]);
       end
       if (3'(u_ref.watch_q) == WATCH_ENTER) begin
         lemma_watch_enter : assert (stored_index_i == u_ref.watch_index_q);
@@ -359,6 +432,20 @@ module mbp_dfe_props
       output_lost : cover (watch_lost);
       input_lost : cover (in_lost);
       both_lost : cover (in_lost && out_lost);
+      guard_ahead_of_next : cover (watch_waiting && (guard_lead != '0));
+    end
+  end
+
+  if (CHANNEL > 0) begin : g_lower_cover
+    logic waited_q;
+
+    always_ff @(posedge clk_i) waited_q <= due && !present;
+
+    always_comb begin
+      if (!init_q) begin
+        wait_for_lower : cover (due && !present);
+        stored_after_lower : cover (watch_present && waited_q);
+      end
     end
   end
 

@@ -2,7 +2,10 @@
 // mbp_dfe_props_bind.sv  Binds the front-end store proof properties
 // ============================================================================
 
-bind mbp_dfe_chan mbp_dfe_props u_dfe_props (
+// Channel 0 has no lower channel
+bind mbp_dfe_formal_top.u_dfe.u_chan0 mbp_dfe_props #(
+    .CHANNEL(0)
+) u_dfe_props (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .cfg_i           (cfg_i),
@@ -15,6 +18,7 @@ bind mbp_dfe_chan mbp_dfe_props u_dfe_props (
     .owner_i         (own.owner),
     .pending_i       (own.pending),
     .pending_owner_i (own.pending_owner),
+    .taken_i         ('0),
     .req_i           (port.req),
     .open_i          (port.open),
     .write_i         (port.write),
@@ -23,10 +27,64 @@ bind mbp_dfe_chan mbp_dfe_props u_dfe_props (
     .count_step_i    (port.count),
     .stored_i        (stored_o),
     .stored_index_i  (stored_index_o),
+    .next_index_i    (next_index_o),
+    .guard_index_i   (guard_index_o),
     .running_i       (running_o),
     .overrun_i       (overrun_o),
     .lost_index_i    (lost_index_o),
-    .pick_i          (mbp_dfe_formal_top.pick_i),
+    .pick_i          (mbp_dfe_formal_top.pick0_i),
+    .in_level_i      (u_in_fifo.count_q),
+    .in_read_i       (u_in_fifo.read_ptr_q),
+    .in_write_i      (u_in_fifo.write_ptr_q),
+    .in_entries_i    (u_in_fifo.entries_q),
+    .phase_i         (phase_q),
+    .accept_i        (accept_count_q),
+    .front_i         (front_q),
+    .slot_i          (u_fir.slot_q),
+    .a_active_i      (u_fir.a_active_q),
+    .a_last_i        (u_fir.a_last_q),
+    .b_last_i        (u_fir.b_last_q),
+    .c_last_i        (u_fir.c_last_q),
+    .d_last_i        (u_fir.d_last_q),
+    .e_valid_i       (u_fir.e_valid_q),
+    .out_level_i     (u_out_fifo.count_q),
+    .out_read_i      (u_out_fifo.read_ptr_q),
+    .out_write_i     (u_out_fifo.write_ptr_q),
+    .out_entries_i   (u_out_fifo.entries_q),
+    .out_lost_i      (out_lost_q),
+    .out_lost_index_i(out_lost_index_q)
+);
+
+bind mbp_dfe_formal_top.u_dfe.u_chan1 mbp_dfe_props #(
+    .CHANNEL(1)
+) u_dfe_props (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .cfg_i           (cfg_i),
+    .count_lo_we_i   (count_lo_we_i),
+    .count_hi_we_i   (count_hi_we_i),
+    .count_wdata_i   (count_wdata_i),
+    .count_i         (count_o),
+    .tvalid_i        (tvalid_i),
+    .tready_i        (tready_o),
+    .owner_i         (own.owner),
+    .pending_i       (own.pending),
+    .pending_owner_i (own.pending_owner),
+    .taken_i         (mbp_dfe_formal_top.taken_by_0),
+    .req_i           (port.req),
+    .open_i          (port.open),
+    .write_i         (port.write),
+    .bank_i          (port.bank),
+    .offset_i        (port.desc.offset),
+    .count_step_i    (port.count),
+    .stored_i        (stored_o),
+    .stored_index_i  (stored_index_o),
+    .next_index_i    (next_index_o),
+    .guard_index_i   (guard_index_o),
+    .running_i       (running_o),
+    .overrun_i       (overrun_o),
+    .lost_index_i    (lost_index_o),
+    .pick_i          (mbp_dfe_formal_top.pick1_i),
     .in_level_i      (u_in_fifo.count_q),
     .in_read_i       (u_in_fifo.read_ptr_q),
     .in_write_i      (u_in_fifo.write_ptr_q),

@@ -15,9 +15,16 @@ module mbp_dfe_ref
     input logic                count_hi_we_i,
     input logic     [XLEN-1:0] count_wdata_i,
 
-    // Antenna input and owner in effect in the next cycle
+    // Loads the channel's counter in reset after a run that the reference
+    // does not follow
+    input logic   count_sync_i,
+    input index_t count_value_i,
+
+    // Antenna input, owner in effect in the next cycle and the banks that
+    // lower-numbered channels step into in this cycle
     input logic                 tvalid_i,
     input logic [NUM_BANKS-1:0] fe_next_i,
+    input logic [NUM_BANKS-1:0] taken_i,
 
     // Starts a watch on the output of the beat taken in this cycle
     input logic pick_i,
@@ -26,15 +33,19 @@ module mbp_dfe_ref
     output logic                running_o,
     output logic                holding_o,
     output logic                in_lost_o,
+    output logic                due_o,
     output logic                present_o,
     output logic   [BANK_W-1:0] present_bank_o,
     output logic                out_lost_o,
     output logic                overrun_o,
     output index_t              count_o,
     output index_t              accept_count_o,
+    output index_t              front_o,
+    output logic                out_empty_o,
 
     // Watched output
     output logic                  watch_present_o,
+    output logic                  watch_waiting_o,
     output logic                  watch_stored_o,
     output logic                  watch_lost_o,
     output index_t                watch_index_o,
@@ -99,7 +110,7 @@ module mbp_dfe_ref
   always_comb begin
     count_next = count_q + index_t'(take_completes);
     if (clear) begin
-      count_next = count_q;
+      count_next = count_sync_i ? count_value_i : count_q;
       if (count_lo_we_i) count_next[INDEX_LO_W-1:0] = count_wdata_i;
       if (count_hi_we_i) count_next[SAMPLE_INDEX_W-1:INDEX_LO_W] = count_wdata_i[INDEX_HI_W-1:0];
     end
@@ -130,7 +141,8 @@ module mbp_dfe_ref
   assign head_valid     = !clear && ((out_level_q != '0) || ready);
   assign head_odd       = (out_level_q != '0) ? out_odd_q[0] : ready_odd;
   assign present_bank_o = head_odd ? cfg_i.second_bank : cfg_i.first_bank;
-  assign present_o      = head_valid && fe_next_i[present_bank_o];
+  assign due_o          = head_valid && fe_next_i[present_bank_o];
+  assign present_o      = due_o && !taken_i[present_bank_o];
   assign pop            = present_o && (out_level_q != '0);
   assign out_push       = ready && !out_drop && !(present_o && (out_level_q == '0));
   assign out_level_pop  = out_level_q - 4'(pop);
@@ -138,6 +150,8 @@ module mbp_dfe_ref
   assign out_lost_o     = out_lost_q && !clear;
   assign holding_o      = (in_level_q != '0) || (pipe_q != '0) || (out_level_q != '0);
   assign overrun_o      = out_lost_o || in_lost_o;
+  assign front_o        = front_q;
+  assign out_empty_o    = out_level_q == '0;
 
   // ==========================================================================
   // State
@@ -209,6 +223,7 @@ module mbp_dfe_ref
   assign watch_ready = (watch_q == W_FILTER) && (watch_stage_q == 4'(READY_STAGE)) && ready;
   assign watch_at_head = (watch_q == W_OUTPUT) && (watch_pos_q == '0);
   assign watch_present_o = present_o && (watch_at_head || (watch_ready && (out_level_q == '0)));
+  assign watch_waiting_o = watch_at_head && !clear;
   assign watch_stored_o = watch_q == W_ENTER;
   assign watch_lost_o = (watch_q == W_LOST) && !clear;
 

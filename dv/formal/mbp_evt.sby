@@ -1,5 +1,5 @@
 # ============================================================================
-# mbp_evt.sby  Trigger unit job start proof
+# mbp_evt.sby  Trigger unit job start and guard proof
 # ============================================================================
 
 [tasks]
@@ -8,11 +8,12 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 16
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]

@@ -16,6 +16,8 @@ bind mbp_xbar mbp_xbar_props #(
     .owner_i(owner),
     .pending_i(own.pending),
     .port_req_i({
+      ports[10].req,
+      ports[9].req,
       ports[8].req,
       ports[7].req,
       ports[6].req,
@@ -27,6 +29,8 @@ bind mbp_xbar mbp_xbar_props #(
       ports[0].req
     }),
     .port_open_i({
+      ports[10].open,
+      ports[9].open,
       ports[8].open,
       ports[7].open,
       ports[6].open,
@@ -38,6 +42,8 @@ bind mbp_xbar mbp_xbar_props #(
       ports[0].open
     }),
     .port_write_i({
+      ports[10].write,
+      ports[9].write,
       ports[8].write,
       ports[7].write,
       ports[6].write,
@@ -49,6 +55,8 @@ bind mbp_xbar mbp_xbar_props #(
       ports[0].write
     }),
     .port_bank_i({
+      ports[10].bank,
+      ports[9].bank,
       ports[8].bank,
       ports[7].bank,
       ports[6].bank,
@@ -60,6 +68,8 @@ bind mbp_xbar mbp_xbar_props #(
       ports[0].bank
     }),
     .port_desc_i({
+      ports[10].desc,
+      ports[9].desc,
       ports[8].desc,
       ports[7].desc,
       ports[6].desc,
@@ -71,6 +81,8 @@ bind mbp_xbar mbp_xbar_props #(
       ports[0].desc
     }),
     .port_count_i({
+      ports[10].count,
+      ports[9].count,
       ports[8].count,
       ports[7].count,
       ports[6].count,
@@ -82,6 +94,8 @@ bind mbp_xbar mbp_xbar_props #(
       ports[0].count
     }),
     .port_tag_i({
+      ports[10].wdata[0][7:0],
+      ports[9].wdata[0][7:0],
       ports[8].wdata[0][7:0],
       ports[7].wdata[0][7:0],
       ports[6].wdata[0][7:0],
@@ -99,6 +113,8 @@ bind mbp_xbar mbp_xbar_props #(
     .port_rvalid_i(out_rvalid_q),
     .port_rcount_i(out_rcount_q),
     .port_rtag_i({
+      out_rdata_q[10][0][7:0],
+      out_rdata_q[9][0][7:0],
       out_rdata_q[8][0][7:0],
       out_rdata_q[7][0][7:0],
       out_rdata_q[6][0][7:0],

@@ -192,6 +192,8 @@ class TopModel:
         self.events.front_end = self.front_end
         self.front_end.before = self.settle_clusters
         self.schedules = []
+        if len(antennas) > dfe.CHANNELS:
+            raise dfe.FrontEndError(f"{len(antennas)} antenna entries for {dfe.CHANNELS} channels")
         for channel, spec in enumerate(antennas):
             beats = dfe.beat_schedule(spec) if spec else []
             self.schedules.append(beats)
@@ -395,6 +397,8 @@ def main():
     parser.add_argument("--compare-antennas", help="testbench log of accepted antenna beats to compare")
     parser.add_argument("--jobs", action="store_true", help="compare every job start and end with the RTL commit log")
     parser.add_argument("--filter-check", action="store_true", help="compare the filter outputs with a floating-point filter")
+    parser.add_argument("--resampler-check", action="store_true",
+                        help="compare the resampler outputs with the exact cubic and a floating-point filter and cubic")
     parser.add_argument("--compare-stores", help="prefix of the testbench's buffer write logs, one per channel")
     parser.add_argument("--fe-stores", help="write the front-end buffer writes, one file per channel with this prefix")
     parser.add_argument("--compare-irq", help="testbench log of irq_o edges and of the first host write to the EVT page")
@@ -490,7 +494,7 @@ def main():
 
     # Front-end and job checks
     if args.fe_stores:
-        for channel in model.front_end.channels:
+        for channel in reported(model):
             with open(f"{args.fe_stores}.{channel.number}", "w", encoding="ascii") as handle:
                 for cycle, index, bank, offset, word in channel.stores:
                     handle.write(f"{cycle} {index:x} {bank} {offset} {word:08x}\n")
@@ -502,6 +506,8 @@ def main():
         status = max(status, compare_jobs(model, args.compare_commits))
     if args.filter_check:
         status = max(status, filter_check(model))
+    if args.resampler_check:
+        status = max(status, resampler_check(model))
     if args.compare_irq:
         status = max(status, compare_irq(model, args.compare_irq))
     status = max(status, check_expectations(model, args.expect, args.limit))
@@ -591,16 +597,21 @@ def write_antennas(model, folder):
     for channel, beats in enumerate(model.schedules):
         dfe.write_schedule(os.path.join(folder, f"ant{channel}.sched"), beats)
     with open(os.path.join(folder, "reset_windows.txt"), "w", encoding="ascii") as handle:
-        for channel in model.front_end.channels:
+        for channel in reported(model):
             for first, last in channel.reset_windows:
                 handle.write(f"{channel.number} {first} {last}\n")
             if channel.reset_since is not None:
                 handle.write(f"{channel.number} {channel.reset_since} -1\n")
 
 
+def reported(model):
+    """Channels that the checks report: 0 and 1, and any higher one that the setup or the program uses."""
+    return [model.front_end.channels[number] for number in model.front_end.used_channels()]
+
+
 def compare_antennas(model, path):
     """Every beat the testbench saw accepted must be one the model accepts, and the reverse."""
-    measured = {0: [], 1: []}
+    measured = {number: [] for number in range(dfe.CHANNELS)}
     with open(path, encoding="ascii") as handle:
         for line in handle:
             fields = line.split()
@@ -608,6 +619,7 @@ def compare_antennas(model, path):
                 measured[int(fields[0])].append((int(fields[1]), int(fields[2], 16)))
     mismatches = 0
     end = model.controller.end_cycle or 0
+    shown = reported(model)
     for channel in model.front_end.channels:
         expected = [beat for beat in channel.accepted if beat[0] <= end]
         got = [beat for beat in measured[channel.number] if beat[0] <= end]
@@ -618,8 +630,9 @@ def compare_antennas(model, path):
         for cycle, word in extra[:20]:
             print(f"antenna {channel.number}: beat {word:08x} in cycle {cycle} accepted, the model refuses it")
         mismatches += len(missing) + len(extra)
-        print(f"antenna {channel.number}: {len(expected)} beats accepted, {len(channel.refused)} refused, "
-              f"{len(channel.lost_inputs)} inputs and {len(channel.lost_outputs)} outputs lost, {len(channel.stores)} stored")
+        if channel in shown or missing or extra:
+            print(f"antenna {channel.number}: {len(expected)} beats accepted, {len(channel.refused)} refused, "
+                  f"{len(channel.lost_inputs)} inputs and {len(channel.lost_outputs)} outputs lost, {len(channel.stores)} stored")
     print(f"antennas: {mismatches} mismatches")
     return 1 if mismatches else 0
 
@@ -630,8 +643,13 @@ def compare_stores(model, prefix):
 
     mismatches = 0
     end = model.controller.end_cycle or 0
+    shown = reported(model)
     for channel in model.front_end.channels:
         paths = sorted(glob.glob(f"{prefix}.*chan{channel.number}*"))
+
+        # A channel that the run never uses may have no log
+        if not paths and channel not in shown and not channel.stores:
+            continue
         if len(paths) != 1:
             print(f"stores: channel {channel.number} has {len(paths)} logs with prefix {prefix}")
             mismatches += 1
@@ -754,33 +772,44 @@ def compare_irq(model, path):
     return 0
 
 
-def filter_check(model):
-    """Model outputs against a floating-point filter, 0.5 LSB for outputs that do not saturate."""
+def float_filter():
+    """Floating-point filter of the front-end checks and its name."""
     try:
         from scipy.signal import lfilter
 
         def reference(impulse, samples):
             return lfilter([weight / 32768.0 for weight in impulse], [1.0], samples)
 
-        name = "scipy.signal.lfilter"
+        return reference, "scipy.signal.lfilter"
     except ImportError:
         import numpy
 
         def reference(impulse, samples):
             return numpy.convolve(samples, [weight / 32768.0 for weight in impulse])[: len(samples)]
 
-        name = "a float64 NumPy convolution (SciPy is not installed)"
+        return reference, "a float64 NumPy convolution (SciPy is not installed)"
+
+
+def filter_check(model):
+    """Filter outputs against a floating-point filter, 0.5 LSB for outputs that do not saturate.
+
+    With the resampler on, the filter outputs ahead of it are checked.
+    """
+    reference, name = float_filter()
     failures = 0
+    runs = 0
     for channel in model.front_end.channels:
         for record in channel.records:
-            if not record["outputs"]:
+            outputs = record["outputs"] or [(k, None, word) for k, word in record["filtered"]]
+            if not outputs:
                 continue
+            runs += 1
             history = record["history"]
             worst = 0.0
             checked = saturated = 0
             for part in (0, 1):
                 floats = reference(record["impulse"], [float(sample[part]) for sample in history])
-                for k, _, word in record["outputs"]:
+                for k, _, word in outputs:
                     value = dfe.split(word)[part]
                     exact = floats[k * record["decimation"]]
                     if abs(exact) >= 32767.5:
@@ -790,9 +819,94 @@ def filter_check(model):
                     worst = max(worst, abs(value - exact))
             bad = worst > 0.5 + 1e-9
             failures += bad
+            kind = "filter outputs ahead of the resampler" if record["resampler"] else "outputs"
             print(f"filter channel {channel.number} from cycle {record['start']}: {record['taps']} taps, decimation "
-                  f"{record['decimation']}, {len(record['outputs'])} outputs, {checked} parts within "
+                  f"{record['decimation']}, {len(outputs)} {kind}, {checked} parts within "
                   f"{worst:.4f} LSB of {name}, {saturated} saturated{' FAIL' if bad else ''}")
+    if not runs:
+        print("filter: no filter output to check FAIL")
+        return 1
+    return 1 if failures else 0
+
+
+# Bounds of the resampler outputs against the exact cubic of the model's
+# filter outputs, and against a floating-point filter and cubic
+CUBIC_BOUND = 1.65
+FLOAT_BOUND = 2.3
+
+
+def exact_cubic(points, fraction):
+    """Cubic Lagrange interpolation through points at -1, 0, 1, 2, at fraction / 2^32, as a Fraction."""
+    from fractions import Fraction
+
+    a, b, c, d = points
+    mu = Fraction(fraction, 1 << dfe.FRACTION_BITS)
+    return (-a * mu * (mu - 1) * (mu - 2) / 6 + b * (mu + 1) * (mu - 1) * (mu - 2) / 2
+            - c * (mu + 1) * mu * (mu - 2) / 2 + d * (mu + 1) * mu * (mu - 1) / 6)
+
+
+def float_cubic(points, fraction):
+    a, b, c, d = points
+    mu = fraction / float(1 << dfe.FRACTION_BITS)
+    return (-a * mu * (mu - 1) * (mu - 2) / 6 + b * (mu + 1) * (mu - 1) * (mu - 2) / 2
+            - c * (mu + 1) * mu * (mu - 2) / 2 + d * (mu + 1) * mu * (mu - 1) / 6)
+
+
+def resampler_check(model):
+    """Resampler outputs of every run with the resampler on, against the exact and a floating-point cubic."""
+    reference, name = float_filter()
+    failures = 0
+    runs = 0
+    for channel in model.front_end.channels:
+        stored = {store[1] for store in channel.stores}
+        lost = {index for _, index in channel.lost_outputs}
+        for record in channel.records:
+            if not record["resampler"]:
+                continue
+            runs += 1
+            outputs = record["resampled"]
+            filtered = [dfe.split(word) for _, word in record["filtered"]]
+            history = record["history"]
+            floats = [reference(record["impulse"], [float(sample[part]) for sample in history]) for part in (0, 1)]
+            worst_exact = worst_float = 0.0
+            checked = saturated = 0
+            for _, _, tau, _, word in outputs:
+                position = tau >> dfe.FRACTION_BITS
+                fraction = tau & dfe.MASK32
+                span = range(position - 1, position + 3)
+                for part in (0, 1):
+                    value = dfe.split(word)[part]
+                    points = [filtered[j][part] if j >= 0 else 0 for j in span]
+                    floating = [float(floats[part][j * record["decimation"]]) if j >= 0 else 0.0 for j in span]
+                    exact = exact_cubic(points, fraction)
+                    if abs(exact) >= 32767.5 or any(abs(point) >= 32767.5 for point in floating):
+                        saturated += 1
+                        continue
+                    checked += 1
+                    worst_exact = max(worst_exact, float(abs(value - exact)))
+                    worst_float = max(worst_float, abs(value - float_cubic(floating, fraction)))
+            bad = worst_exact >= CUBIC_BOUND or worst_float >= FLOAT_BOUND
+            failures += bad
+            indices = [index for _, index, _, _, _ in outputs]
+            steps = []
+            for _, _, _, ratio, _ in outputs:
+                if not steps or steps[-1] != ratio - dfe.HALF_RATIO:
+                    steps.append(ratio - dfe.HALF_RATIO)
+            shown = ", ".join(f"{step:#010x}" for step in steps[:4]) + (" ..." if len(steps) > 4 else "")
+            print(f"resampler channel {channel.number} from cycle {record['start']}: decimation {record['decimation']}, "
+                  f"TAU0 {record['tau0']:#010x}, STEP {shown or 'unused'}, "
+                  f"{len(record['filtered'])} filter outputs, {len(outputs)} outputs, "
+                  f"{sum(index in stored for index in indices)} stored, {sum(index in lost for index in indices)} lost, "
+                  f"{checked} parts within {worst_exact:.4f} LSB of the exact cubic and {worst_float:.4f} LSB of "
+                  f"{name} and a floating-point cubic, {saturated} saturated{' FAIL' if bad else ''}")
+    for channel in model.front_end.channels:
+        done = [record for record in channel.records if record["resampler"]]
+        if done:
+            total = sum(len(record["resampled"]) for record in done)
+            print(f"resampler channel {channel.number}: {total} outputs in {len(done)} run{'s' if len(done) > 1 else ''}")
+    if not runs:
+        print("resampler: no channel ran with the resampler on FAIL")
+        return 1
     return 1 if failures else 0
 
 
@@ -993,7 +1107,7 @@ def check_expectations(model, expectations, limits=()):
         if abs(ahead - evt.HALF_RANGE) <= 1:
             name = "arm_window" if ahead == evt.HALF_RANGE else f"arm_window{ahead - evt.HALF_RANGE:+d}"
             counts[name] = counts.get(name, 0) + 1
-    for channel in model.front_end.channels:
+    for channel in reported(model):
         disabled = model.front_end.disabled_history[channel.number]
         counts[f"disabled_stores_{channel.number}"] = sum(1 for store in channel.stores if disabled.at(store[0]))
         counts[f"disabled_refused_{channel.number}"] = sum(1 for cycle, _ in channel.refused if disabled.at(cycle))

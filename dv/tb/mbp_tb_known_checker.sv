@@ -45,6 +45,8 @@ module mbp_tb_known_checker #(
     // Antenna inputs and interrupt
     input logic s_axis_ant0_tready_i,
     input logic s_axis_ant1_tready_i,
+    input logic s_axis_ant2_tready_i,
+    input logic s_axis_ant3_tready_i,
     input logic irq_i
 );
 
@@ -82,6 +84,8 @@ module mbp_tb_known_checker #(
       judge(unknown, "m_axi_rready_o", $isunknown(m_axi_rready_i));
       judge(unknown, "s_axis_ant0_tready_o", $isunknown(s_axis_ant0_tready_i));
       judge(unknown, "s_axis_ant1_tready_o", $isunknown(s_axis_ant1_tready_i));
+      judge(unknown, "s_axis_ant2_tready_o", $isunknown(s_axis_ant2_tready_i));
+      judge(unknown, "s_axis_ant3_tready_o", $isunknown(s_axis_ant3_tready_i));
       judge(unknown, "irq_o", $isunknown(irq_i));
 
       // Payloads wherever their valid is not a known 0

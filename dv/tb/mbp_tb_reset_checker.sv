@@ -35,6 +35,8 @@ module mbp_tb_reset_checker (
     // Antenna inputs
     input logic s_axis_ant0_tready_i,
     input logic s_axis_ant1_tready_i,
+    input logic s_axis_ant2_tready_i,
+    input logic s_axis_ant3_tready_i,
 
     // DMA register writes and status
     input logic        dma_write_i,
@@ -59,7 +61,7 @@ module mbp_tb_reset_checker (
   assert property (@(posedge clk_i) !rst_ni ##1 !rst_ni |-> !(s_axil_awready_i || s_axil_wready_i ||
       s_axil_bvalid_i || s_axil_arready_i || s_axil_rvalid_i || m_axi_awvalid_i || m_axi_wvalid_i ||
       m_axi_bready_i || m_axi_arvalid_i || m_axi_rready_i || s_axis_ant0_tready_i ||
-      s_axis_ant1_tready_i))
+      s_axis_ant1_tready_i || s_axis_ant2_tready_i || s_axis_ant3_tready_i))
   else
     note_error($sformatf("%m: a ready or valid output is high in hard reset at cycle end %0t", $time
                ));

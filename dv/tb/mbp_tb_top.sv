@@ -95,6 +95,12 @@ module tb #(
   logic [ 31:0] s_axis_ant1_tdata;
   logic         s_axis_ant1_tvalid;
   logic         s_axis_ant1_tready;
+  logic [ 31:0] s_axis_ant2_tdata;
+  logic         s_axis_ant2_tvalid;
+  logic         s_axis_ant2_tready;
+  logic [ 31:0] s_axis_ant3_tdata;
+  logic         s_axis_ant3_tvalid;
+  logic         s_axis_ant3_tready;
 
   logic         irq;
 
@@ -167,6 +173,12 @@ module tb #(
       .s_axis_ant1_tdata_i (s_axis_ant1_tdata),
       .s_axis_ant1_tvalid_i(s_axis_ant1_tvalid),
       .s_axis_ant1_tready_o(s_axis_ant1_tready),
+      .s_axis_ant2_tdata_i (s_axis_ant2_tdata),
+      .s_axis_ant2_tvalid_i(s_axis_ant2_tvalid),
+      .s_axis_ant2_tready_o(s_axis_ant2_tready),
+      .s_axis_ant3_tdata_i (s_axis_ant3_tdata),
+      .s_axis_ant3_tvalid_i(s_axis_ant3_tvalid),
+      .s_axis_ant3_tready_o(s_axis_ant3_tready),
       .irq_o               (irq)
   );
 
@@ -251,6 +263,26 @@ module tb #(
       .tdata_o (s_axis_ant1_tdata),
       .tvalid_o(s_axis_ant1_tvalid),
       .tready_i(s_axis_ant1_tready)
+  );
+
+  mbp_axis_source #(
+      .CHANNEL(2)
+  ) ant2 (
+      .clk_i   (clk),
+      .cycle_i (cycle),
+      .tdata_o (s_axis_ant2_tdata),
+      .tvalid_o(s_axis_ant2_tvalid),
+      .tready_i(s_axis_ant2_tready)
+  );
+
+  mbp_axis_source #(
+      .CHANNEL(3)
+  ) ant3 (
+      .clk_i   (clk),
+      .cycle_i (cycle),
+      .tdata_o (s_axis_ant3_tdata),
+      .tvalid_o(s_axis_ant3_tvalid),
+      .tready_i(s_axis_ant3_tready)
   );
 
   mbp_irq_monitor irq_monitor (
@@ -463,6 +495,8 @@ module tb #(
       .m_axi_rready_i      (m_axi_rready),
       .s_axis_ant0_tready_i(s_axis_ant0_tready),
       .s_axis_ant1_tready_i(s_axis_ant1_tready),
+      .s_axis_ant2_tready_i(s_axis_ant2_tready),
+      .s_axis_ant3_tready_i(s_axis_ant3_tready),
       .dma_write_i         (dma_page_write),
       .dma_offset_i        (dma_page_offset),
       .dma_wdata_i         (dma_page_wdata),
@@ -505,6 +539,8 @@ module tb #(
       .m_axi_rready_i      (m_axi_rready),
       .s_axis_ant0_tready_i(s_axis_ant0_tready),
       .s_axis_ant1_tready_i(s_axis_ant1_tready),
+      .s_axis_ant2_tready_i(s_axis_ant2_tready),
+      .s_axis_ant3_tready_i(s_axis_ant3_tready),
       .irq_i               (irq)
   );
 `endif
@@ -677,7 +713,8 @@ module tb #(
     host.write(HOST_GLB_CTRL, 32'(1) << CTRL_CORE_RST);
   endtask
 
-  // A schedule names the controller cycle of every beat; the model reads it too
+  // A schedule names the controller cycle of every beat; the model reads it
+  // too. An antenna without a schedule or samples stays idle.
   task automatic start_antennas();
     string path;
     if ($value$plusargs("ant_log=%s", path)) begin
@@ -686,9 +723,13 @@ module tb #(
     end
     if ($value$plusargs("ant0_schedule=%s", path)) ant0.load_schedule(path, antenna_log);
     if ($value$plusargs("ant1_schedule=%s", path)) ant1.load_schedule(path, antenna_log);
+    if ($value$plusargs("ant2_schedule=%s", path)) ant2.load_schedule(path, antenna_log);
+    if ($value$plusargs("ant3_schedule=%s", path)) ant3.load_schedule(path, antenna_log);
     if ($value$plusargs("reset_windows=%s", path)) begin
       ant0.load_reset_windows(path);
       ant1.load_reset_windows(path);
+      ant2.load_reset_windows(path);
+      ant3.load_reset_windows(path);
     end
     if ($value$plusargs("ant0=%s", path)) begin
       ant0.load(path);
@@ -697,6 +738,14 @@ module tb #(
     if ($value$plusargs("ant1=%s", path)) begin
       ant1.load(path);
       ant1.start();
+    end
+    if ($value$plusargs("ant2=%s", path)) begin
+      ant2.load(path);
+      ant2.start();
+    end
+    if ($value$plusargs("ant3=%s", path)) begin
+      ant3.load(path);
+      ant3.start();
     end
   endtask
 
@@ -746,8 +795,9 @@ module tb #(
     $display("system memory: at most %0d writes, %0d reads, %0d bursts outstanding",
              sysmem.max_outstanding_writes, sysmem.max_outstanding_reads,
              sysmem.max_outstanding_total);
-    $display("antennas: %0d and %0d samples taken, %0d and %0d missed", ant0.accepted_count,
-             ant1.accepted_count, ant0.missed_count, ant1.missed_count);
+    $display("antennas: %0d, %0d, %0d and %0d samples taken, %0d, %0d, %0d and %0d missed",
+             ant0.accepted_count, ant1.accepted_count, ant2.accepted_count, ant3.accepted_count,
+             ant0.missed_count, ant1.missed_count, ant2.missed_count, ant3.missed_count);
     $display("interrupt: %0d rising and %0d falling edges", irq_monitor.rise_cycles.size(),
              irq_monitor.fall_cycles.size());
 

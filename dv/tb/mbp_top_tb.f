@@ -37,6 +37,7 @@ dv/bind/mbp_dma_bind.sv
 dv/bind/mbp_dfe_chk.sv
 dv/bind/mbp_dfe_cover.sv
 dv/bind/mbp_dfe_bind.sv
+dv/bind/mbp_dfe_store_chk.sv
 dv/formal/mbp_dfe_ref.sv
 dv/bind/mbp_dfe_formal_sva.sv
 dv/bind/mbp_dfe_formal_bind.sv

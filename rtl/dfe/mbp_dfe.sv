@@ -1,5 +1,5 @@
 // ============================================================================
-// mbp_dfe.sv  Two-channel antenna front end with DFE page
+// mbp_dfe.sv  Four-channel antenna front end with DFE page
 // ============================================================================
 
 module mbp_dfe
@@ -13,6 +13,8 @@ module mbp_dfe
     mbp_own_if.user     own,
     mbp_bank_if.port    port0,
     mbp_bank_if.port    port1,
+    mbp_bank_if.port    port2,
+    mbp_bank_if.port    port3,
     mbp_evt_if.source   evt,
 
     // Antenna inputs
@@ -22,22 +24,32 @@ module mbp_dfe
     input  logic [SAMPLE_W-1:0] s_axis_ant1_tdata_i,
     input  logic                s_axis_ant1_tvalid_i,
     output logic                s_axis_ant1_tready_o,
+    input  logic [SAMPLE_W-1:0] s_axis_ant2_tdata_i,
+    input  logic                s_axis_ant2_tvalid_i,
+    output logic                s_axis_ant2_tready_o,
+    input  logic [SAMPLE_W-1:0] s_axis_ant3_tdata_i,
+    input  logic                s_axis_ant3_tvalid_i,
+    output logic                s_axis_ant3_tready_o,
 
     // Overrun interrupt sources
     output logic irq_ovr0_o,
-    output logic irq_ovr1_o
+    output logic irq_ovr1_o,
+    output logic irq_ovr2_o,
+    output logic irq_ovr3_o
 );
 
   // ==========================================================================
   // Register page
   // ==========================================================================
-  dfe_cfg_t  [NUM_CHANNELS-1:0] cfg;
-  coef_set_t [NUM_CHANNELS-1:0] coefs;
-  logic      [NUM_CHANNELS-1:0] count_lo_we;
-  logic      [NUM_CHANNELS-1:0] count_hi_we;
-  index_t    [NUM_CHANNELS-1:0] count;
-  logic      [NUM_CHANNELS-1:0] overrun;
-  index_t    [NUM_CHANNELS-1:0] lost_index;
+  dfe_cfg_t  [NUM_CHANNELS-1:0]                cfg;
+  coef_set_t [NUM_CHANNELS-1:0]                coefs;
+  logic      [NUM_CHANNELS-1:0]                count_lo_we;
+  logic      [NUM_CHANNELS-1:0]                count_hi_we;
+  index_t    [NUM_CHANNELS-1:0]                count;
+  logic      [NUM_CHANNELS-1:0]                overrun;
+  index_t    [NUM_CHANNELS-1:0]                lost_index;
+  logic      [NUM_CHANNELS-1:0][RS_WORD_W-1:0] time_int;
+  logic      [NUM_CHANNELS-1:0][RS_WORD_W-1:0] time_frac;
 
   mbp_dfe_regs u_regs (
       .clk_i        (clk_i),
@@ -49,8 +61,33 @@ module mbp_dfe
       .count_hi_we_o(count_hi_we),
       .count_i      (count),
       .overrun_i    (overrun),
-      .lost_index_i (lost_index)
+      .lost_index_i (lost_index),
+      .time_int_i   (time_int),
+      .time_frac_i  (time_frac)
   );
+
+  // ==========================================================================
+  // Shared-bank store order
+  // ==========================================================================
+
+  // A request that loses to a lower-numbered channel on the same bank stays
+  // in its output FIFO. A lower request on that bank that itself yields does
+  // so to a channel that also blocks this one, so the requests are compared
+  // directly and no grant ripples from channel to channel.
+  logic [NUM_CHANNELS-1:0]             request;
+  logic [NUM_CHANNELS-1:0][BANK_W-1:0] request_bank;
+  logic [NUM_CHANNELS-1:0]             yield;
+
+  always_comb begin
+    yield = '0;
+    for (int c = 1; c < NUM_CHANNELS; c++) begin
+      for (int ahead = 0; ahead < c; ahead++) begin
+        if (request[ahead] && (request_bank[ahead] == request_bank[c])) begin
+          yield[c] = 1'b1;
+        end
+      end
+    end
+  end
 
   // ==========================================================================
   // Channels
@@ -69,12 +106,18 @@ module mbp_dfe
       .tready_o      (s_axis_ant0_tready_o),
       .own           (own),
       .port          (port0),
+      .request_o     (request[0]),
+      .request_bank_o(request_bank[0]),
+      .yield_i       (yield[0]),
       .stored_o      (evt.stored[0]),
       .stored_index_o(evt.index[0]),
       .next_index_o  (evt.next_index[0]),
+      .guard_index_o (evt.guard_index[0]),
       .running_o     (evt.running[0]),
       .overrun_o     (overrun[0]),
-      .lost_index_o  (lost_index[0])
+      .lost_index_o  (lost_index[0]),
+      .time_int_o    (time_int[0]),
+      .time_frac_o   (time_frac[0])
   );
 
   mbp_dfe_chan u_chan1 (
@@ -91,15 +134,79 @@ module mbp_dfe
       .tready_o      (s_axis_ant1_tready_o),
       .own           (own),
       .port          (port1),
+      .request_o     (request[1]),
+      .request_bank_o(request_bank[1]),
+      .yield_i       (yield[1]),
       .stored_o      (evt.stored[1]),
       .stored_index_o(evt.index[1]),
       .next_index_o  (evt.next_index[1]),
+      .guard_index_o (evt.guard_index[1]),
       .running_o     (evt.running[1]),
       .overrun_o     (overrun[1]),
-      .lost_index_o  (lost_index[1])
+      .lost_index_o  (lost_index[1]),
+      .time_int_o    (time_int[1]),
+      .time_frac_o   (time_frac[1])
+  );
+
+  mbp_dfe_chan u_chan2 (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg[2]),
+      .coefs_i       (coefs[2]),
+      .count_lo_we_i (count_lo_we[2]),
+      .count_hi_we_i (count_hi_we[2]),
+      .count_wdata_i (regbus.wdata),
+      .count_o       (count[2]),
+      .tdata_i       (s_axis_ant2_tdata_i),
+      .tvalid_i      (s_axis_ant2_tvalid_i),
+      .tready_o      (s_axis_ant2_tready_o),
+      .own           (own),
+      .port          (port2),
+      .request_o     (request[2]),
+      .request_bank_o(request_bank[2]),
+      .yield_i       (yield[2]),
+      .stored_o      (evt.stored[2]),
+      .stored_index_o(evt.index[2]),
+      .next_index_o  (evt.next_index[2]),
+      .guard_index_o (evt.guard_index[2]),
+      .running_o     (evt.running[2]),
+      .overrun_o     (overrun[2]),
+      .lost_index_o  (lost_index[2]),
+      .time_int_o    (time_int[2]),
+      .time_frac_o   (time_frac[2])
+  );
+
+  mbp_dfe_chan u_chan3 (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .cfg_i         (cfg[3]),
+      .coefs_i       (coefs[3]),
+      .count_lo_we_i (count_lo_we[3]),
+      .count_hi_we_i (count_hi_we[3]),
+      .count_wdata_i (regbus.wdata),
+      .count_o       (count[3]),
+      .tdata_i       (s_axis_ant3_tdata_i),
+      .tvalid_i      (s_axis_ant3_tvalid_i),
+      .tready_o      (s_axis_ant3_tready_o),
+      .own           (own),
+      .port          (port3),
+      .request_o     (request[3]),
+      .request_bank_o(request_bank[3]),
+      .yield_i       (yield[3]),
+      .stored_o      (evt.stored[3]),
+      .stored_index_o(evt.index[3]),
+      .next_index_o  (evt.next_index[3]),
+      .guard_index_o (evt.guard_index[3]),
+      .running_o     (evt.running[3]),
+      .overrun_o     (overrun[3]),
+      .lost_index_o  (lost_index[3]),
+      .time_int_o    (time_int[3]),
+      .time_frac_o   (time_frac[3])
   );
 
   assign irq_ovr0_o = overrun[0];
   assign irq_ovr1_o = overrun[1];
+  assign irq_ovr2_o = overrun[2];
+  assign irq_ovr3_o = overrun[3];
 
 endmodule

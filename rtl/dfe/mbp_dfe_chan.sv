@@ -26,15 +26,25 @@ module mbp_dfe_chan
     mbp_own_if.user  own,
     mbp_bank_if.port port,
 
+    // Store order on a shared bank
+    output logic              request_o,
+    output logic [BANK_W-1:0] request_bank_o,
+    input  logic              yield_i,
+
     // Trigger unit
     output logic   stored_o,
     output index_t stored_index_o,
     output index_t next_index_o,
+    output index_t guard_index_o,
     output logic   running_o,
 
     // Overruns
     output logic   overrun_o,
-    output index_t lost_index_o
+    output index_t lost_index_o,
+
+    // Resampler time
+    output logic [RS_WORD_W-1:0] time_int_o,
+    output logic [RS_WORD_W-1:0] time_frac_o
 );
 
   localparam logic [STRIDE_W-1:0] UNIT_STRIDE = STRIDE_W'(1);
@@ -129,8 +139,45 @@ module mbp_dfe_chan
       .result_o (fir_result)
   );
 
-  // Sample counter, the index of the next output that the filter completes.
-  // The other counters follow its next value in reset, so a preset written in
+  // ==========================================================================
+  // Resampler
+  // ==========================================================================
+  logic                 rs_start;
+  logic                 rs_busy;
+  logic                 rs_valid;
+  logic [ SAMPLE_W-1:0] rs_result;
+  logic [RS_WORD_W-1:0] rs_time_int;
+  logic [RS_WORD_W-1:0] rs_time_frac;
+  logic                 output_start;
+  logic                 arrive;
+  logic [ SAMPLE_W-1:0] arrive_data;
+  logic                 rs_holding;
+
+  mbp_dfe_resamp u_resamp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear),
+      .enable_i   (cfg_i.rs_enable),
+      .step_i     (cfg_i.rs_step),
+      .tau0_i     (cfg_i.rs_tau0),
+      .in_valid_i (fir_valid),
+      .in_data_i  (fir_result),
+      .start_o    (rs_start),
+      .busy_o     (rs_busy),
+      .out_valid_o(rs_valid),
+      .out_data_o (rs_result),
+      .time_int_o (rs_time_int),
+      .time_frac_o(rs_time_frac)
+  );
+
+  // The channel's outputs are the filter's while the resampler is off
+  assign output_start = cfg_i.rs_enable ? rs_start : fir_start;
+  assign arrive       = cfg_i.rs_enable ? rs_valid : fir_valid;
+  assign arrive_data  = cfg_i.rs_enable ? rs_result : fir_result;
+  assign rs_holding   = cfg_i.rs_enable && rs_busy;
+
+  // Sample counter, the index of the next output that has not started. The
+  // other counters follow its next value in reset, so a preset written in
   // the last cycle of the reset still counts.
   always_comb begin
     count_next = count_q;
@@ -141,7 +188,7 @@ module mbp_dfe_chan
       if (count_hi_we_i) begin
         count_next[SAMPLE_INDEX_W-1:INDEX_LO_W] = count_wdata_i[INDEX_HI_W-1:0];
       end
-    end else if (fir_start) begin
+    end else if (output_start) begin
       count_next = count_q + 1'b1;
     end
   end
@@ -160,8 +207,8 @@ module mbp_dfe_chan
   // Buffer address of the arriving output
   // ==========================================================================
 
-  // front_q is the index of the oldest output in the filter pipeline, and of
-  // the next one to be completed when the pipeline is empty
+  // front_q is the index of the oldest output being computed, and of the
+  // next one to be computed when none is
   index_t                  front_q;
   dfe_out_t                arrival;
   logic     [OFFSET_W-1:0] seg_mask;
@@ -172,7 +219,7 @@ module mbp_dfe_chan
       front_q <= '0;
     end else if (clear) begin
       front_q <= count_next;
-    end else if (fir_valid) begin
+    end else if (arrive) begin
       front_q <= front_q + 1'b1;
     end
   end
@@ -184,7 +231,7 @@ module mbp_dfe_chan
     arrival.index  = front_q;
     arrival.bank   = front_low[cfg_i.seg_log2] ? cfg_i.second_bank : cfg_i.first_bank;
     arrival.offset = cfg_i.base + (front_q[OFFSET_W-1:0] & seg_mask);
-    arrival.data   = fir_result;
+    arrival.data   = arrive_data;
   end
 
   // ==========================================================================
@@ -192,7 +239,8 @@ module mbp_dfe_chan
   // ==========================================================================
 
   // A step is presented only when FE holds the bank in the entry cycle, which
-  // is the next one, so a change in flight is taken into account
+  // is the next one, so a change in flight is taken into account. A channel
+  // yields to any lower-numbered one that asks for the same bank.
   logic     out_push;
   logic     out_pop;
   logic     out_empty;
@@ -201,19 +249,21 @@ module mbp_dfe_chan
   dfe_out_t candidate;
   logic     candidate_valid;
   logic     fe_holds;
+  logic     request;
   logic     present;
   logic     out_lost;
 
   // Nothing leaves the channel from the first cycle of a reset, although the
   // FIFOs and the filter are only emptied at its end
-  assign out_lost = !clear && fir_valid && out_full;
+  assign out_lost = !clear && arrive && out_full;
   assign candidate = out_empty ? arrival : out_head;
-  assign candidate_valid = !clear && (!out_empty || fir_valid);
+  assign candidate_valid = !clear && (!out_empty || arrive);
   assign fe_holds        = own.pending[candidate.bank] ? (own.pending_owner == OWNER_FE)
                                                        : (own.owner[candidate.bank] == OWNER_FE);
-  assign present = candidate_valid && fe_holds;
+  assign request = candidate_valid && fe_holds;
+  assign present = request && !yield_i;
   assign out_pop = present && !out_empty;
-  assign out_push = !clear && fir_valid && !out_full && !(present && out_empty);
+  assign out_push = !clear && arrive && !out_full && !(present && out_empty);
 
   mbp_dma_fifo #(
       .WIDTH($bits(dfe_out_t)),
@@ -244,6 +294,9 @@ module mbp_dfe_chan
     port.wdata[0]    = candidate.data;
   end
 
+  assign request_o      = request;
+  assign request_bank_o = candidate.bank;
+
   // ==========================================================================
   // Trigger reports
   // ==========================================================================
@@ -271,12 +324,16 @@ module mbp_dfe_chan
                         : out_empty ? front_q
                         : out_head.index;
 
+  // Outputs waiting in the FIFO count as passed, also in a store cycle, so
+  // the guard index never steps back while a backlog drains
+  assign guard_index_o = (stored_q && out_empty) ? stored_index_q : clear ? count_q : front_q;
+
   // A disabled channel still stores what it holds, and those stores can fire
   // triggers, so it counts as running for the interrupt guard until its last
   // store. The store in the first cycle of a reset counts as well.
   logic holding;
 
-  assign holding   = !in_empty || fir_pending || !out_empty;
+  assign holding   = !in_empty || fir_pending || rs_holding || !out_empty;
   assign running_o = stored_q || (!clear && (cfg_i.enable || holding));
 
   // ==========================================================================
@@ -303,6 +360,16 @@ module mbp_dfe_chan
   end
 
   assign overrun_o    = (out_lost_q && !clear) || in_lost;
-  assign lost_index_o = out_lost_q ? out_lost_index_q : accept_count_q;
+  // A lost beat is charged to the next output that the filter completes, or,
+  // with the resampler on, to the first output that starts after its cycle
+  assign lost_index_o = out_lost_q ? out_lost_index_q
+                      : cfg_i.rs_enable ? count_next
+                      : accept_count_q;
+
+  // ==========================================================================
+  // Resampler time
+  // ==========================================================================
+  assign time_int_o  = cfg_i.rs_enable ? rs_time_int : '0;
+  assign time_frac_o = cfg_i.rs_enable ? rs_time_frac : cfg_i.rs_tau0;
 
 endmodule

@@ -16,6 +16,8 @@ package mbp_dfe_pkg;
   localparam int unsigned COEF_IDX_W = $clog2(NUM_COEFS);
   localparam int unsigned IN_DEPTH = 4;
   localparam int unsigned OUT_DEPTH = 8;
+  localparam int unsigned CHANNEL_W = $clog2(NUM_CHANNELS);
+  localparam int unsigned RS_WORD_W = 32;
 
   // Filter arithmetic
   localparam int unsigned NUM_SLOTS = CYCLES_PER_SAMPLE;
@@ -33,14 +35,17 @@ package mbp_dfe_pkg;
   // Channel configuration, from the DFE page
   // ==========================================================================
   typedef struct packed {
-    logic                enable;
-    logic                reset;
-    logic [DECIM_W-1:0]  decim_log2;
-    logic [TAPS_W-1:0]   taps;
-    logic [BANK_W-1:0]   first_bank;
-    logic [BANK_W-1:0]   second_bank;
-    logic [SEG_W-1:0]    seg_log2;
-    logic [OFFSET_W-1:0] base;
+    logic                 enable;
+    logic                 reset;
+    logic [DECIM_W-1:0]   decim_log2;
+    logic [TAPS_W-1:0]    taps;
+    logic [BANK_W-1:0]    first_bank;
+    logic [BANK_W-1:0]    second_bank;
+    logic [SEG_W-1:0]     seg_log2;
+    logic [OFFSET_W-1:0]  base;
+    logic                 rs_enable;
+    logic [RS_WORD_W-1:0] rs_step;
+    logic [RS_WORD_W-1:0] rs_tau0;
   } dfe_cfg_t;
 
   // DFE_CTRL and DFE_BUF fields
@@ -50,6 +55,26 @@ package mbp_dfe_pkg;
   localparam int unsigned DFE_STATUS_OVERRUN = 0;
   localparam int unsigned INDEX_LO_W = 32;
   localparam int unsigned INDEX_HI_W = SAMPLE_INDEX_W - INDEX_LO_W;
+
+  // Resampler registers of a channel page
+  localparam logic [7:0] DFE_RS_CTRL = 8'hE0;
+  localparam logic [7:0] DFE_RS_STEP = 8'hE4;
+  localparam logic [7:0] DFE_RS_TAU0 = 8'hE8;
+  localparam logic [7:0] DFE_RS_TIME_INT = 8'hEC;
+  localparam logic [7:0] DFE_RS_TIME_FRAC = 8'hF0;
+  localparam int unsigned RS_CTRL_ENABLE = 0;
+  localparam logic [RS_WORD_W-1:0] RS_STEP_UNITY = 32'h8000_0000;
+
+  // Group registers, which follow the channel pages
+  localparam logic [3:0] DFE_GROUP_PAGE = 4'h4;
+  localparam logic [7:0] DFE_GROUP_CTRL = 8'h00;
+  localparam logic [7:0] DFE_GROUP_MASK = 8'h04;
+  localparam logic [7:0] DFE_GROUP_STEP = 8'h08;
+  localparam int unsigned GROUP_CHANNELS_LSB = 0;
+  localparam int unsigned GROUP_ENABLE = 8;
+  localparam int unsigned GROUP_RESET = 9;
+  localparam int unsigned GROUP_WRITE_ENABLE = 12;
+  localparam int unsigned GROUP_WRITE_RESET = 13;
 
   // ==========================================================================
   // Queue entries
@@ -90,6 +115,53 @@ package mbp_dfe_pkg;
       end
     end
     return half_sum ^ {generate_bits[ACC_W-2:0], 1'b0};
+  endfunction
+
+  // ==========================================================================
+  // Resampler
+  // ==========================================================================
+  localparam int unsigned RS_MU_W = 18;
+  localparam int unsigned RS_SCALE_W = 19;
+  localparam int unsigned RS_OPERAND_W = 22;
+  localparam int unsigned RS_ROWS = 12;
+
+  typedef logic [RS_ROWS-1:0][ACC_W-1:0] rs_rows_t;
+
+  // floor(4 mu / 3) is mu * (2^21 + 1) / 3 / 2^19 for every 18-bit mu, and
+  // the factor (2^21 + 1) / 3 has ones at these bits
+  localparam int unsigned RS_SCALE_SHIFT = 19;
+  localparam int unsigned RS_SCALE_TERMS = 11;
+  localparam int unsigned RS_SCALE_BITS[RS_SCALE_TERMS] = '{0, 1, 3, 5, 7, 9, 11, 13, 15, 17, 19};
+
+  // Twelve rows through five levels of carry-save adders, then one prefix add
+  function automatic acc_t rs_sum_rows(input rs_rows_t rows);
+    rs_rows_t level;
+    rs_rows_t next;
+    acc_t     first;
+    acc_t     second;
+    acc_t     third;
+    level = rows;
+    for (int stage = 0; stage < 5; stage++) begin
+      next = '0;
+      for (int group = 0; group < RS_ROWS / 3; group++) begin
+        first           = level[3*group];
+        second          = level[3*group+1];
+        third           = level[3*group+2];
+        next[2*group]   = first ^ second ^ third;
+        next[2*group+1] = ((first & second) | (first & third) | (second & third)) << 1;
+      end
+      level = next;
+    end
+    return acc_add(level[0], level[1]);
+  endfunction
+
+  function automatic logic [RS_SCALE_W-1:0] rs_scale(input logic [RS_MU_W-1:0] mu);
+    rs_rows_t rows;
+    rows = '0;
+    for (int term = 0; term < RS_SCALE_TERMS; term++) begin
+      rows[term] = ACC_W'(mu) << RS_SCALE_BITS[term];
+    end
+    return RS_SCALE_W'(rs_sum_rows(rows) >> RS_SCALE_SHIFT);
   endfunction
 
 endpackage

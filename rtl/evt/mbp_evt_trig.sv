@@ -14,6 +14,7 @@ module mbp_evt_trig
     input logic          [NUM_CHANNELS-1:0] stored_i,
     input sample_index_t [NUM_CHANNELS-1:0] sample_index_i,
     input sample_index_t [NUM_CHANNELS-1:0] next_index_i,
+    input sample_index_t [NUM_CHANNELS-1:0] guard_index_i,
     input logic          [NUM_CHANNELS-1:0] running_i,
 
     // Trigger table
@@ -60,6 +61,7 @@ module mbp_evt_trig
   logic          [NUM_CHANNELS-1:0] running_q;
   sample_index_t [NUM_CHANNELS-1:0] sample_q;
   sample_index_t [NUM_CHANNELS-1:0] next_q;
+  sample_index_t [NUM_CHANNELS-1:0] guard_index_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -72,8 +74,9 @@ module mbp_evt_trig
   end
 
   always_ff @(posedge clk_i) begin
-    sample_q <= sample_index_i;
-    next_q   <= next_index_i;
+    sample_q      <= sample_index_i;
+    next_q        <= next_index_i;
+    guard_index_q <= guard_index_i;
   end
 
   // ==========================================================================
@@ -105,25 +108,30 @@ module mbp_evt_trig
   end
 
   // ==========================================================================
-  // Distance to the next index
+  // Distances to the next and guard indices
   // ==========================================================================
-  // One subtraction per trigger serves the stale check of an arming write
-  // and the interrupt guard.
+  // The stale check of an arming write needs only the sign of the distance
+  // to the next index, and the interrupt guard the distance to the guard
+  // index.
   logic [NUM_TRIGGERS-1:0]              ahead_sign_q;
-  logic [NUM_TRIGGERS-1:0]              ahead_far_q;
-  logic [NUM_TRIGGERS-1:0][GUARD_W-1:0] ahead_low_q;
+  logic [NUM_TRIGGERS-1:0]              guard_sign_q;
+  logic [NUM_TRIGGERS-1:0]              guard_far_q;
+  logic [NUM_TRIGGERS-1:0][GUARD_W-1:0] guard_low_q;
   logic [NUM_TRIGGERS-1:0]              guard_live_q;
   logic [     GUARD_W-1:0]              guard_q;
 
   for (genvar t = 0; t < NUM_TRIGGERS; t++) begin : g_ahead
     sample_index_t distance;
+    sample_index_t guard_distance;
 
-    assign distance = index_diff(trig_index_i[t], next_q[trig_channel_i[t]]);
+    assign distance       = index_diff(trig_index_i[t], next_q[trig_channel_i[t]]);
+    assign guard_distance = index_diff(trig_index_i[t], guard_index_q[trig_channel_i[t]]);
 
     always_ff @(posedge clk_i) begin
       ahead_sign_q[t] <= distance[MSB];
-      ahead_far_q[t]  <= |distance[MSB-1:GUARD_W];
-      ahead_low_q[t]  <= distance[GUARD_W-1:0];
+      guard_sign_q[t] <= guard_distance[MSB];
+      guard_far_q[t]  <= |guard_distance[MSB-1:GUARD_W];
+      guard_low_q[t]  <= guard_distance[GUARD_W-1:0];
     end
 
     always_ff @(posedge clk_i) begin
@@ -150,7 +158,7 @@ module mbp_evt_trig
 
   for (genvar t = 0; t < NUM_TRIGGERS; t++) begin : g_guard
     assign guard_hold[t] = guard_live_q[t]
-        && (ahead_sign_q[t] || (!ahead_far_q[t] && (ahead_low_q[t] <= guard_q)));
+        && (guard_sign_q[t] || (!guard_far_q[t] && (guard_low_q[t] <= guard_q)));
   end
 
   // ==========================================================================

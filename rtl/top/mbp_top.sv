@@ -73,6 +73,12 @@ module mbp_top
     input  logic [SAMPLE_W-1:0] s_axis_ant1_tdata_i,
     input  logic                s_axis_ant1_tvalid_i,
     output logic                s_axis_ant1_tready_o,
+    input  logic [SAMPLE_W-1:0] s_axis_ant2_tdata_i,
+    input  logic                s_axis_ant2_tvalid_i,
+    output logic                s_axis_ant2_tready_o,
+    input  logic [SAMPLE_W-1:0] s_axis_ant3_tdata_i,
+    input  logic                s_axis_ant3_tvalid_i,
+    output logic                s_axis_ant3_tready_o,
 
     output logic irq_o
 );
@@ -405,8 +411,7 @@ module mbp_top
   // ==========================================================================
   mbp_evt_if samples ();
 
-  logic fe0_irq_overrun;
-  logic fe1_irq_overrun;
+  logic [NUM_CHANNELS-1:0] fe_irq_overrun;
 
   if (HAS_DFE) begin : g_dfe
     mbp_dfe u_dfe (
@@ -416,6 +421,8 @@ module mbp_top
         .own                 (own),
         .port0               (port_bus[PORT_FE0]),
         .port1               (port_bus[PORT_FE1]),
+        .port2               (port_bus[PORT_FE2]),
+        .port3               (port_bus[PORT_FE3]),
         .evt                 (samples),
         .s_axis_ant0_tdata_i (s_axis_ant0_tdata_i),
         .s_axis_ant0_tvalid_i(s_axis_ant0_tvalid_i),
@@ -423,23 +430,33 @@ module mbp_top
         .s_axis_ant1_tdata_i (s_axis_ant1_tdata_i),
         .s_axis_ant1_tvalid_i(s_axis_ant1_tvalid_i),
         .s_axis_ant1_tready_o(s_axis_ant1_tready_o),
-        .irq_ovr0_o          (fe0_irq_overrun),
-        .irq_ovr1_o          (fe1_irq_overrun)
+        .s_axis_ant2_tdata_i (s_axis_ant2_tdata_i),
+        .s_axis_ant2_tvalid_i(s_axis_ant2_tvalid_i),
+        .s_axis_ant2_tready_o(s_axis_ant2_tready_o),
+        .s_axis_ant3_tdata_i (s_axis_ant3_tdata_i),
+        .s_axis_ant3_tvalid_i(s_axis_ant3_tvalid_i),
+        .s_axis_ant3_tready_o(s_axis_ant3_tready_o),
+        .irq_ovr0_o          (fe_irq_overrun[0]),
+        .irq_ovr1_o          (fe_irq_overrun[1]),
+        .irq_ovr2_o          (fe_irq_overrun[2]),
+        .irq_ovr3_o          (fe_irq_overrun[3])
     );
   end else begin : g_no_dfe
     assign page_bus[PAGE_DFE].err   = 1'b0;
     assign page_bus[PAGE_DFE].rdata = '0;
     assign s_axis_ant0_tready_o     = 1'b0;
     assign s_axis_ant1_tready_o     = 1'b0;
+    assign s_axis_ant2_tready_o     = 1'b0;
+    assign s_axis_ant3_tready_o     = 1'b0;
     assign samples.stored           = '0;
     assign samples.index            = '0;
     assign samples.next_index       = '0;
+    assign samples.guard_index      = '0;
     assign samples.running          = '0;
-    assign fe0_irq_overrun          = 1'b0;
-    assign fe1_irq_overrun          = 1'b0;
+    assign fe_irq_overrun           = '0;
 
     // Front-end ports stay idle
-    for (genvar p = int'(PORT_FE0); p <= int'(PORT_FE1); p++) begin : g_idle_port
+    for (genvar p = int'(PORT_FE0); p <= int'(PORT_FE3); p++) begin : g_idle_port
       assign port_bus[p].req   = 1'b0;
       assign port_bus[p].open  = 1'b0;
       assign port_bus[p].write = 1'b0;
@@ -462,21 +479,20 @@ module mbp_top
     irq.set[IRQ_MAC_FIFO]  = mac_irq_fifo;
     irq.set[IRQ_DMA_DONE]  = dma_irq_done;
     irq.set[IRQ_DMA_ERROR] = dma_irq_error;
-    irq.set[IRQ_FE0_OVR]   = fe0_irq_overrun;
-    irq.set[IRQ_FE1_OVR]   = fe1_irq_overrun;
     irq.set[IRQ_H2C_BELL]  = mbx_irq_h2c;
     irq.set[IRQ_C2H_BELL]  = mbx_irq_c2h;
   end
 
   mbp_evt u_evt (
-      .clk_i     (clk_i),
-      .rst_ni    (rst_ni),
-      .core_rst_i(core_rst),
-      .regbus    (page_bus[PAGE_EVT]),
-      .evt       (samples),
-      .job       (job),
-      .irq       (irq),
-      .irq_o     (irq_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .core_rst_i  (core_rst),
+      .regbus      (page_bus[PAGE_EVT]),
+      .evt         (samples),
+      .job         (job),
+      .irq         (irq),
+      .fe_overrun_i(fe_irq_overrun),
+      .irq_o       (irq_o)
   );
 
 endmodule

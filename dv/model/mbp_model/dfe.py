@@ -1,8 +1,9 @@
 # ============================================================================
-# dfe.py  Front-end channels, filter, buffer writer and DFE page
+# dfe.py  Front-end channels, filter, resampler, buffer writer and DFE page
 # ============================================================================
 
 import bisect
+import math
 import random
 
 from . import xbar
@@ -13,7 +14,7 @@ from .iss import MASK32, PAGE_BYTES, REG_BASE, RegisterDevice
 # ============================================================================
 
 DFE_PAGE = 7
-CHANNELS = 2
+CHANNELS = 4
 CHANNEL_BYTES = 256
 INDEX_MASK = (1 << 48) - 1
 
@@ -28,17 +29,49 @@ DFE_LOST_LO = 0x1C
 DFE_LOST_HI = 0x20
 DFE_COEF = 0x40
 COEFFICIENTS = 32
+DFE_RS_CTRL = 0xE0
+DFE_RS_STEP = 0xE4
+DFE_RS_TAU0 = 0xE8
+DFE_RS_TIME_INT = 0xEC
+DFE_RS_TIME_FRAC = 0xF0
+
+# Group registers, as offsets in the page
+DFE_GROUP_CTRL = 0x400
+DFE_GROUP_MASK = 0x404
+DFE_GROUP_STEP = 0x408
 
 CTRL_ENABLE = 1
 CTRL_RESET = 2
-MASKS = {DFE_CTRL: 0xF, DFE_TAPS: 0x7F, DFE_BUF: 0xF77, DFE_BUF_BASE: 0xFFF, DFE_COUNT_LO: MASK32, DFE_COUNT_HI: 0xFFFF}
+GROUP_CHANNELS = 0xF
+GROUP_ENABLE = 1 << 8
+GROUP_RESET = 1 << 9
+GROUP_WRITE_ENABLE = 1 << 12
+GROUP_WRITE_RESET = 1 << 13
+MASKS = {
+    DFE_CTRL:     0xF,
+    DFE_TAPS:     0x7F,
+    DFE_BUF:      0xF77,
+    DFE_BUF_BASE: 0xFFF,
+    DFE_COUNT_LO: MASK32,
+    DFE_COUNT_HI: 0xFFFF,
+    DFE_RS_CTRL:  0x1,
+    DFE_RS_TAU0:  MASK32,
+}
+STEP_RESET = 0x8000_0000
 
 INPUT_DEPTH = 4
 OUTPUT_DEPTH = 8
 BUSY_COMPLETING = 6
 READY_DELAY = 11
+SECOND_START = 3
+RESAMPLER_DELAY = 8
 
-IRQ_FE_OVR = (4, 5)
+FRACTION_BITS = 32
+MU_BITS = 18
+SCALE_BITS = 21
+HALF_RATIO = 1 << 31
+
+IRQ_FE_OVR = (4, 5, 12, 13)
 
 
 class FrontEndError(Exception):
@@ -96,6 +129,33 @@ def signed16(value):
     return value - 0x10000 if value & 0x8000 else value
 
 
+# ============================================================================
+# Farrow cubic
+# ============================================================================
+
+
+def sixth(mu):
+    """floor(4 mu / 3), which stands for mu / 6 in units of 2^-21."""
+    return (4 * mu) // 3
+
+
+def farrow_part(a, b, c, d, fraction):
+    """One part of the cubic through a, b, c, d at -1, 0, 1, 2, at fraction / 2^32."""
+    d3 = -a + 3 * b - 3 * c + d
+    d2 = 3 * a - 6 * b + 3 * c
+    d1 = -2 * a - 3 * b + 6 * c - d
+    mu = fraction >> (FRACTION_BITS - MU_BITS)
+    s2 = d2 + ((d3 * mu) >> MU_BITS)
+    s1 = d1 + ((s2 * mu) >> MU_BITS)
+    return sat16(b + round_shift(s1 * sixth(mu), SCALE_BITS))
+
+
+def farrow(filtered, position, fraction):
+    """Resampler output from filter outputs y(position-1) to y(position+2), with y(-1) = 0."""
+    points = [split(filtered[j]) if j >= 0 else (0, 0) for j in range(position - 1, position + 3)]
+    return join(*(farrow_part(*(point[part] for point in points), fraction) for part in (0, 1)))
+
+
 class Timeline:
     """Value of a signal over cycles, set in increasing cycle order."""
 
@@ -131,6 +191,15 @@ def sample_word(generator, kind):
     return generator.getrandbits(32)
 
 
+def tone_word(spec, kind, number):
+    """Sample number of a tone. A complex tone has Q a quarter period behind I."""
+    amplitude = float(spec.get("amplitude", 16384))
+    angle = 2.0 * math.pi * (float(spec["frequency"]) * number + float(spec.get("phase", 0.0)))
+    in_phase = sat16(round(amplitude * math.cos(angle)))
+    quadrature = 0 if kind == "tone_real" else sat16(round(amplitude * math.sin(angle)))
+    return join(in_phase, quadrature)
+
+
 def beat_schedule(spec):
     """Offered beats of one antenna as (cycle, word), from a setup entry.
 
@@ -144,6 +213,12 @@ def beat_schedule(spec):
     kinds = spec.get("kinds", [[0, spec.get("kind", "random")]])
     gaps = {int(index): int(length) for index, length in spec.get("gaps", [])}
     bursts = {int(index): int(length) for index, length in spec.get("bursts", [])}
+
+    def word(kind, number):
+        if kind == "tone_real" or (kind == "tone" and "frequency" in spec):
+            return tone_word(spec, kind, number)
+        return sample_word(generator, kind)
+
     beats = []
     index = 0
     while index < count:
@@ -155,12 +230,12 @@ def beat_schedule(spec):
             cycle += period * gaps[index]
         if index in bursts:
             for _ in range(bursts[index]):
-                beats.append((cycle, sample_word(generator, kind)))
+                beats.append((cycle, word(kind, index)))
                 cycle += 1
                 index += 1
             cycle += period - 1
             continue
-        beats.append((cycle, sample_word(generator, kind)))
+        beats.append((cycle, word(kind, index)))
         cycle += period
         index += 1
     return beats
@@ -182,14 +257,19 @@ class Channel:
         self.number = number
         self.front_end = front_end
         self.dropped_now = None
+        self.queued_behind = False
         self.losses = []
-        self.registers = {DFE_CTRL: CTRL_RESET, DFE_TAPS: 1, DFE_BUF: 0, DFE_BUF_BASE: 0}
+        self.registers = {DFE_CTRL: CTRL_RESET, DFE_TAPS: 1, DFE_BUF: 0, DFE_BUF_BASE: 0, DFE_RS_CTRL: 0, DFE_RS_TAU0: 0}
         self.coefficients = [0] * COEFFICIENTS
+        self.step_register = Timeline(STEP_RESET)
+        self.captured_fraction = 0
         self.count = 0
         self.overrun = False
         self.lost = 0
         self.beats = {}
         self.cycle = -1
+        self.resampling = False
+        self.tau0 = 0
         self.clear_state()
 
         # Records for the checks
@@ -205,17 +285,25 @@ class Channel:
         self.records = []
 
     def clear_state(self):
-        self.final_store = None
+        self.final_candidate = None
         self.inputs = []
         self.history = []
         self.busy_until = 0
         self.pipeline = []
         self.waiting = []
         self.completed = 0
+        self.started = 0
+        self.arrived = 0
         self.settled = 0
         self.settled_ahead = set()
         self.dropped_now = None
         self.start_count = self.count
+
+        # Resampler
+        self.filter_pipeline = []
+        self.filtered = []
+        self.pending_starts = []
+        self.tau = self.tau0
 
     # ------------------------------------------------------------------------
     # Configuration
@@ -260,8 +348,14 @@ class Channel:
         if not 1 <= self.taps <= limit:
             raise FrontEndError(f"channel {self.number}: {self.taps} taps at decimation {self.decimation}")
 
+    def time(self):
+        """Time of the next output that no filter output has completed, as (integer, fraction)."""
+        if self.in_reset or not self.resampling:
+            return 0, self.registers[DFE_RS_TAU0]
+        return (self.tau >> FRACTION_BITS) & MASK32, self.tau & MASK32
+
     # ------------------------------------------------------------------------
-    # Cycles
+    # Indices
     # ------------------------------------------------------------------------
 
     def next_index(self):
@@ -271,9 +365,43 @@ class Channel:
         output FIFO this is the FIFO's head. In reset the FIFOs are empty and
         the next output is the one that DFE_COUNT names.
         """
-        if self.in_reset and self.final_store is None:
+        if self.in_reset:
             return self.count
         return (self.start_count + self.settled) & INDEX_MASK
+
+    def guard_index(self):
+        """Index of the oldest output being computed, or of the next to start, with waiting outputs passed."""
+        if self.in_reset:
+            return self.count
+        return (self.start_count + self.arrived) & INDEX_MASK
+
+    def counter(self):
+        """DFE_COUNT: the next output that has not started."""
+        if self.in_reset:
+            return self.count
+        return (self.start_count + self.started) & INDEX_MASK
+
+    def filter_held(self, number):
+        """Whether filter output number, not yet ready, completes an output.
+
+        It does when the next output's time falls in filter output number - 2.
+        An earlier output that has still to be completed can move that time,
+        so the answer is no until then. That earlier output holds the channel
+        meanwhile.
+        """
+        return (self.tau >> FRACTION_BITS) == number - 2
+
+    def holding(self, cycle, inputs_before):
+        """A sample held in cycle that is neither stored nor lost."""
+        if inputs_before or self.waiting or self.dropped_now is not None:
+            return True
+        if any(entry[3] <= cycle for entry in self.pipeline):
+            return True
+        return any(taken < cycle and self.filter_held(number) for taken, _, number, _ in self.filter_pipeline)
+
+    # ------------------------------------------------------------------------
+    # Cycles
+    # ------------------------------------------------------------------------
 
     def record_overrun(self, index, cycle):
         self.losses.append(index & INDEX_MASK)
@@ -287,68 +415,95 @@ class Channel:
             self.overrun = True
         self.losses = []
 
-    def last_step(self, cycle):
-        """The output that enters its bank in cycle, the first of a reset.
+    def enter_reset(self, cycle):
+        """Keep the output that may still enter its bank in cycle + 1, the first of the reset.
 
-        Its step was presented before the reset took effect, so it is stored.
+        Its step was presented before the reset took effect, so it is stored
+        when FE owns the bank then and no lower channel takes the bank.
         """
         head = None
         if self.waiting:
             head = self.waiting[0][:2]
-        elif self.pipeline and self.pipeline[0][0] == cycle and len(self.waiting) < OUTPUT_DEPTH:
-            head = self.pipeline[0][1:]
-        if head is None:
-            return None
-        bank, offset = self.address(head[0])
-        if self.front_end.ownership.owner(bank, cycle) != xbar.FE:
-            return None
-        return (cycle, head[0], bank, offset, head[1])
+        elif self.pipeline and self.pipeline[0][0] == cycle + 1 and len(self.waiting) < OUTPUT_DEPTH:
+            head = self.pipeline[0][1:3]
+        self.clear_state()
+        if head is not None:
+            self.final_candidate = (cycle + 1, head[0], head[1])
 
-    def step(self, cycle):
-        ownership = self.front_end.ownership
-        if self.final_store is not None:
-            store, self.final_store = self.final_store, None
-            if store[0] == cycle:
-                return store
+    def storable(self, index, cycle, taken):
+        bank, offset = self.address(index)
+        if bank in taken or self.front_end.ownership.owner(bank, cycle) != xbar.FE:
+            return None
+        return bank, offset
+
+    def step(self, cycle, taken):
+        """One cycle, with taken the banks that lower channels store into in it."""
+        self.queued_behind = False
+        if self.final_candidate is not None:
+            when, index, output = self.final_candidate
+            self.final_candidate = None
+            place = self.storable(index, cycle, taken) if when == cycle else None
+            if place is not None:
+                return (cycle, index, place[0], place[1], output)
 
         # Input beat
+        lost_beat = None
         word = self.beats.get(cycle)
         if word is not None:
             if not self.ready:
                 self.refused.append((cycle, word))
             else:
+                self.accepted.append((cycle, word))
                 if len(self.inputs) >= INPUT_DEPTH:
-                    position = len(self.history) + len(self.inputs)
-                    index = self.start_count + -(-position // self.decimation)
-                    self.lost_inputs.append((cycle, word, index & INDEX_MASK))
-                    self.accepted.append((cycle, word))
-                    self.record_overrun(index, cycle)
+                    lost_beat = word
                 else:
                     self.inputs.append((cycle, word))
-                    self.accepted.append((cycle, word))
+        position = len(self.history) + len(self.inputs)
 
         # Filter
         if self.inputs and self.busy_until <= cycle and self.inputs[0][0] < cycle:
             _, word = self.inputs.pop(0)
-            position = len(self.history)
+            place = len(self.history)
             self.history.append(split(word))
-            if position % self.decimation == 0:
-                output = fir_output(self.history, taps_of(self.coefficients, self.taps), position)
-                index = (self.start_count + self.completed) & INDEX_MASK
-                self.completed += 1
-                self.pipeline.append((cycle + READY_DELAY, index, output))
-                self.outputs.append((index, output))
-                self.records[-1]["outputs"].append((position // self.decimation, index, output))
+            if place % self.decimation == 0:
+                output = fir_output(self.history, taps_of(self.coefficients, self.taps), place)
+                number = place // self.decimation
+                if self.resampling:
+                    self.filter_pipeline.append((cycle, cycle + READY_DELAY, number, output))
+                    self.records[-1]["filtered"].append((number, output))
+                else:
+                    index = (self.start_count + self.completed) & INDEX_MASK
+                    self.completed += 1
+                    self.started += 1
+                    self.pipeline.append((cycle + READY_DELAY, index, output, cycle + 1))
+                    self.outputs.append((index, output))
+                    self.records[-1]["outputs"].append((number, index, output))
                 self.busy_until = cycle + BUSY_COMPLETING
             else:
                 self.busy_until = cycle + 1
 
+        # Resampler
+        if self.filter_pipeline and self.filter_pipeline[0][1] == cycle:
+            self.resample(cycle)
+        while self.pending_starts and self.pending_starts[0] <= cycle:
+            self.pending_starts.pop(0)
+            self.started += 1
+
+        # Lost beat, indexed once the cycle's starts are known
+        if lost_beat is not None:
+            if self.resampling:
+                index = self.start_count + self.started
+            else:
+                index = self.start_count + -(-position // self.decimation)
+            self.lost_inputs.append((cycle, lost_beat, index & INDEX_MASK))
+            self.record_overrun(index, cycle)
+
         # Output FIFO
         store = None
-        if self.pipeline and self.pipeline[0][0] == cycle:
-            _, index, output = self.pipeline.pop(0)
-            present = len(self.waiting)
-            if present >= OUTPUT_DEPTH:
+        while self.pipeline and self.pipeline[0][0] == cycle:
+            _, index, output, _ = self.pipeline.pop(0)
+            self.arrived += 1
+            if len(self.waiting) >= OUTPUT_DEPTH:
                 self.lost_outputs.append((cycle, index))
                 self.record_overrun(index, cycle)
                 self.dropped_now = index
@@ -356,11 +511,32 @@ class Channel:
                 self.waiting.append((index, output, cycle))
         if self.waiting:
             index, output, _ = self.waiting[0]
-            bank, offset = self.address(index)
-            if ownership.owner(bank, cycle) == xbar.FE:
+            place = self.storable(index, cycle, taken)
+            if place is not None:
                 self.waiting.pop(0)
-                store = (cycle, index, bank, offset, output)
+                self.queued_behind = bool(self.waiting)
+                store = (cycle, index, place[0], place[1], output)
         return store
+
+    def resample(self, cycle):
+        """Outputs completed by the filter output ready in cycle, started in cycle and cycle + 3."""
+        _, _, number, output = self.filter_pipeline.pop(0)
+        self.filtered.append(output)
+        ratio = HALF_RATIO + self.step_register.at(cycle - 1)
+        start = cycle
+        record = self.records[-1]
+        while (self.tau >> FRACTION_BITS) == number - 2:
+            position = self.tau >> FRACTION_BITS
+            fraction = self.tau & MASK32
+            value = farrow(self.filtered, position, fraction)
+            index = (self.start_count + self.completed) & INDEX_MASK
+            record["resampled"].append((self.completed, index, self.tau, ratio, value))
+            self.completed += 1
+            self.pipeline.append((start + RESAMPLER_DELAY, index, value, start))
+            self.pending_starts.append(start)
+            self.outputs.append((index, value))
+            self.tau += ratio
+            start += SECOND_START
 
     def settle(self, indices):
         for index in indices:
@@ -383,10 +559,12 @@ class FrontEnd(RegisterDevice):
         self.report = report or (lambda channel, index, cycle: None)
         self.has_dfe = has_dfe
         self.channels = [Channel(number, self) for number in range(CHANNELS)]
+        self.group_mask = 0
         self.cycle = -1
         self.before = None
         self.settling = False
         self.next_history = [Timeline(0) for _ in range(CHANNELS)]
+        self.guard_history = [Timeline(0) for _ in range(CHANNELS)]
         self.running_history = [Timeline(False) for _ in range(CHANNELS)]
         self.disabled_history = [Timeline(False) for _ in range(CHANNELS)]
         self.enable_writes = [[] for _ in range(CHANNELS)]
@@ -395,9 +573,18 @@ class FrontEnd(RegisterDevice):
         """Channel's next index in cycle; the channel must have run through cycle."""
         return self.next_history[channel].at(cycle)
 
+    def guard_index(self, channel, cycle):
+        """Channel's guard index in cycle, once the channel has run through cycle."""
+        return self.guard_history[channel].at(cycle)
+
     def running(self, channel, cycle):
         """Running state seen by the trigger unit in cycle; the channel must have run through cycle."""
         return self.running_history[channel].at(cycle)
+
+    def used_channels(self):
+        """Channels 0 and 1, and every channel above them that has beats or has left reset."""
+        used = [channel.number for channel in self.channels if channel.beats or channel.records]
+        return list(range(max([2] + [number + 1 for number in used])))
 
     def load_beats(self, channel, beats):
         table = {}
@@ -408,7 +595,7 @@ class FrontEnd(RegisterDevice):
         self.channels[channel].beats = table
 
     def advance(self, cycle, settle=True):
-        """Run both channels through cycle.
+        """Run every channel through cycle.
 
         Cluster operations that end by cycle are computed first, because they
         may read a bank before the front end writes it again.
@@ -424,30 +611,45 @@ class FrontEnd(RegisterDevice):
         while self.cycle < cycle:
             self.cycle += 1
             now = self.cycle
+            taken = set()
             for channel in self.channels:
+                number = channel.number
                 channel.dropped_now = None
-                taken = bool(channel.inputs or channel.pipeline)
-                store = channel.step(now)
+                inputs_before = bool(channel.inputs)
+                store = channel.step(now, taken)
                 if store is not None:
                     _, index, bank, offset, output = store
+                    taken.add(bank)
                     self.banks.write(bank, offset, output)
                     self.banks.generators[bank] = None
                     self.banks.count(bank, 1, now, True)
                     channel.stores.append(store)
-                    self.report(channel.number, index, now)
+                    self.report(number, index, now)
                 if not channel.in_reset:
                     settled = [store[1]] if store is not None else []
                     if channel.dropped_now is not None:
                         settled.append(channel.dropped_now)
                     channel.settle(settled)
                 channel.close_cycle()
-                self.next_history[channel.number].set(now + 1, channel.next_index())
+
+                # A stored sample sets both indices in its own cycle, also
+                # in the first cycle of a reset. The guard index keeps the
+                # outputs that wait behind it as passed, because going back
+                # to the stored index would release the interrupt while a
+                # backlog drains.
+                if store is not None:
+                    self.next_history[number].set(now, store[1])
+                if store is not None and not channel.queued_behind:
+                    self.guard_history[number].set(now, store[1])
+                else:
+                    self.guard_history[number].set(now, channel.guard_index())
+                self.next_history[number].set(now + 1, channel.next_index())
 
                 # A disabled channel runs until its last store, and the store
                 # in the first cycle of a reset counts too
-                holding = taken or bool(channel.waiting)
+                holding = channel.holding(now, inputs_before)
                 running = store is not None or (not channel.in_reset and (channel.enabled or holding))
-                self.running_history[channel.number].set(now, running)
+                self.running_history[number].set(now, running)
 
     # ------------------------------------------------------------------------
     # Registers
@@ -457,14 +659,14 @@ class FrontEnd(RegisterDevice):
         offset = address - REG_BASE - DFE_PAGE * PAGE_BYTES
         number, local = divmod(offset, CHANNEL_BYTES)
         if number >= CHANNELS:
-            return None, None
+            return None, offset
         return self.channels[number], local
 
     def value(self, channel, local, cycle):
-        if local in (DFE_CTRL, DFE_TAPS, DFE_BUF, DFE_BUF_BASE):
+        if local in (DFE_CTRL, DFE_TAPS, DFE_BUF, DFE_BUF_BASE, DFE_RS_CTRL, DFE_RS_TAU0):
             return channel.registers[local]
         if local in (DFE_COUNT_LO, DFE_COUNT_HI):
-            count = channel.count if channel.in_reset else (channel.start_count + channel.completed) & INDEX_MASK
+            count = channel.counter()
             return count & MASK32 if local == DFE_COUNT_LO else count >> 32
         if local == DFE_STATUS:
             return int(channel.overrun)
@@ -474,12 +676,34 @@ class FrontEnd(RegisterDevice):
             return channel.lost >> 32
         if DFE_COEF <= local < DFE_COEF + 4 * COEFFICIENTS and local % 4 == 0:
             return channel.coefficients[(local - DFE_COEF) // 4] & 0xFFFF
+        if local == DFE_RS_STEP:
+            return channel.step_register.at(cycle)
+        if local == DFE_RS_TIME_INT:
+            return channel.time()[0]
+        if local == DFE_RS_TIME_FRAC:
+            return channel.captured_fraction
+        return None
+
+    def group_value(self, offset):
+        if offset in (DFE_GROUP_CTRL, DFE_GROUP_STEP):
+            return 0
+        if offset == DFE_GROUP_MASK:
+            return self.group_mask
         return None
 
     def read(self, address, cycle):
         channel, local = self.locate(address)
         if channel is None:
-            return False, 0
+            value = self.group_value(local)
+            return (False, 0) if value is None else (True, value if self.has_dfe else 0)
+
+        # The time registers show the filter outputs ready in the cycle of the read
+        if local == DFE_RS_TIME_INT:
+            self.advance(cycle)
+            integer, fraction = channel.time()
+            if self.has_dfe:
+                channel.captured_fraction = fraction
+            return True, integer if self.has_dfe else 0
         self.advance(cycle - 1)
         value = self.value(channel, local, cycle)
         if value is None:
@@ -488,7 +712,14 @@ class FrontEnd(RegisterDevice):
 
     def write(self, address, value, cycle):
         channel, local = self.locate(address)
-        if channel is None or self.value(channel, local, cycle) is None:
+        if channel is None:
+            if self.group_value(local) is None:
+                return False
+            if self.has_dfe:
+                self.advance(cycle)
+                self.write_group(local, value, cycle)
+            return True
+        if self.value(channel, local, cycle) is None:
             return False
         if not self.has_dfe:
             return True
@@ -497,10 +728,18 @@ class FrontEnd(RegisterDevice):
             if value & 1:
                 channel.overrun = False
             return True
-        if local in (DFE_LOST_LO, DFE_LOST_HI):
+        if local in (DFE_LOST_LO, DFE_LOST_HI, DFE_RS_TIME_INT, DFE_RS_TIME_FRAC):
             return True
-        if DFE_COEF <= local:
+        if DFE_COEF <= local < DFE_COEF + 4 * COEFFICIENTS:
             channel.coefficients[(local - DFE_COEF) // 4] = signed16(value)
+            return True
+        if local == DFE_RS_STEP:
+            channel.step_register.set(cycle + 1, value & MASK32)
+            return True
+        if local in (DFE_RS_CTRL, DFE_RS_TAU0):
+            if not channel.in_reset and value & MASKS[local] != channel.registers[local]:
+                raise FrontEndError(f"channel {channel.number}: resampler register {local:#x} written out of reset in cycle {cycle}")
+            channel.registers[local] = value & MASKS[local]
             return True
         if local in (DFE_COUNT_LO, DFE_COUNT_HI):
             if channel.in_reset:
@@ -510,32 +749,62 @@ class FrontEnd(RegisterDevice):
                     channel.count = (channel.count & MASK32) | ((value & 0xFFFF) << 32)
                 self.next_history[channel.number].set(cycle + 1, channel.next_index())
             return True
+        if local == DFE_CTRL:
+            self.write_control(channel, value & MASKS[DFE_CTRL], cycle)
+            return True
+        channel.registers[local] = value & MASKS[local]
+        return True
+
+    def write_group(self, offset, value, cycle):
+        selected = [channel for channel in self.channels if (value >> channel.number) & 1]
+        if offset == DFE_GROUP_MASK:
+            self.group_mask = value & GROUP_CHANNELS
+        elif offset == DFE_GROUP_STEP:
+            for channel in self.channels:
+                if (self.group_mask >> channel.number) & 1:
+                    channel.step_register.set(cycle + 1, value & MASK32)
+        else:
+            keep = MASKS[DFE_CTRL]
+            bits = 0
+            if value & GROUP_WRITE_ENABLE:
+                keep &= ~CTRL_ENABLE
+                bits |= CTRL_ENABLE if value & GROUP_ENABLE else 0
+            if value & GROUP_WRITE_RESET:
+                keep &= ~CTRL_RESET
+                bits |= CTRL_RESET if value & GROUP_RESET else 0
+            for channel in selected:
+                self.write_control(channel, (channel.registers[DFE_CTRL] & keep) | bits, cycle)
+
+    def write_control(self, channel, value, cycle):
         old_reset = channel.in_reset
         old_ready = channel.ready
-        channel.registers[local] = value & MASKS[local]
-        if local == DFE_CTRL and not old_reset and not channel.in_reset and old_ready != channel.ready:
+        channel.registers[DFE_CTRL] = value
+        if not old_reset and not channel.in_reset and old_ready != channel.ready:
             self.enable_writes[channel.number].append((cycle, channel.ready))
-        if local == DFE_CTRL:
-            if channel.in_reset and not old_reset:
-                channel.count = (channel.start_count + channel.completed) & INDEX_MASK
-                channel.runs.append((channel.reset_since, cycle, channel.start_count))
-                channel.reset_since = cycle + 1
-                last = channel.last_step(cycle + 1)
-                channel.clear_state()
-                channel.final_store = last
-            elif old_reset and not channel.in_reset:
-                channel.check_configuration()
-                channel.reset_windows.append((channel.reset_since, cycle))
-                channel.clear_state()
-                channel.records.append({
-                    "start": cycle + 1,
-                    "taps": channel.taps,
-                    "decimation": channel.decimation,
-                    "impulse": taps_of(channel.coefficients, channel.taps),
-                    "history": channel.history,
-                    "outputs": [],
-                })
-                channel.reset_since = None
-            self.disabled_history[channel.number].set(cycle + 1, not channel.enabled and not channel.in_reset)
-            self.next_history[channel.number].set(cycle + 1, channel.next_index())
-        return True
+        if channel.in_reset and not old_reset:
+            channel.count = (channel.start_count + channel.started) & INDEX_MASK
+            channel.runs.append((channel.reset_since, cycle, channel.start_count))
+            channel.reset_since = cycle + 1
+            channel.enter_reset(cycle)
+        elif old_reset and not channel.in_reset:
+            channel.check_configuration()
+            channel.reset_windows.append((channel.reset_since, cycle))
+            channel.resampling = bool(channel.registers[DFE_RS_CTRL] & 1)
+            channel.tau0 = channel.registers[DFE_RS_TAU0]
+            channel.clear_state()
+            channel.records.append({
+                "channel": channel.number,
+                "start": cycle + 1,
+                "taps": channel.taps,
+                "decimation": channel.decimation,
+                "impulse": taps_of(channel.coefficients, channel.taps),
+                "history": channel.history,
+                "outputs": [],
+                "resampler": channel.resampling,
+                "tau0": channel.tau0,
+                "filtered": [],
+                "resampled": [],
+            })
+            channel.reset_since = None
+        self.disabled_history[channel.number].set(cycle + 1, not channel.enabled and not channel.in_reset)
+        self.next_history[channel.number].set(cycle + 1, channel.next_index())

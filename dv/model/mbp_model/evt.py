@@ -34,7 +34,7 @@ TRIG_CFG, TRIG_INDEX_LO, TRIG_INDEX_HI, TRIG_ENTRY = 0x0, 0x4, 0x8, 0xC
 IRQ_TRIG_MISS = 6
 IRQ_TRIG_LATE = 7
 IRQ_TRIG_STALE = 8
-IRQ_MASK = 0xFFF
+IRQ_MASK = 0x3FFF
 
 FIRE_DELAY = 2
 START_DELAY = 6
@@ -223,7 +223,8 @@ class Events(RegisterDevice):
             channel = trigger.channel_history.at(cycle - GUARD_DELAY)
             if self.front_end is None or not self.front_end.running(channel, cycle - GUARD_FRONT_DELAY):
                 continue
-            ahead = (trigger.index_history.at(cycle - GUARD_DELAY) - self.front_end.next_index(channel, cycle - GUARD_FRONT_DELAY)) & INDEX_MASK
+            passed = self.front_end.guard_index(channel, cycle - GUARD_FRONT_DELAY)
+            ahead = (trigger.index_history.at(cycle - GUARD_DELAY) - passed) & INDEX_MASK
             if not guard < ahead < HALF_RANGE:
                 self.guard_blocks.add(cycle)
                 self.guard_channels[cycle] = channel
@@ -325,7 +326,7 @@ class Events(RegisterDevice):
         return False
 
     def configure(self, number, trigger, value, cycle):
-        trigger.channel = (value >> 4) & 1
+        trigger.channel = (value >> 4) & 3
         trigger.channel_history.set(cycle + 1, trigger.channel)
         arm = value & 1
         trigger.read_arm.set(cycle + 1, arm)

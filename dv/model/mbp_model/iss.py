@@ -222,7 +222,7 @@ def _register_table():
             add(6, 64 * context + offset, WO if offset == 0x2C else RW)
 
     # DFE
-    for channel in range(2):
+    for channel in range(4):
         base = 256 * channel
         add(7, base + 0x00, RW, 0x2)
         add(7, base + 0x04, RW, 0x1)
@@ -233,6 +233,14 @@ def _register_table():
         add(7, base + 0x20, RO)
         for tap in range(32):
             add(7, base + 0x40 + 4 * tap, RW)
+        add(7, base + 0xE0, RW)
+        add(7, base + 0xE4, RW, 0x8000_0000)
+        add(7, base + 0xE8, RW)
+        add(7, base + 0xEC, RO)
+        add(7, base + 0xF0, RO)
+    add(7, 0x400, WO)
+    add(7, 0x404, RW)
+    add(7, 0x408, WO)
 
     # MBX
     for word in range(4):

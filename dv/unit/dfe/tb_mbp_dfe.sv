@@ -18,21 +18,28 @@ module tb_mbp_dfe;
   // ==========================================================================
   // Channel under test
   // ==========================================================================
-  dfe_cfg_t                 cfg;
-  coef_set_t                coefs;
-  logic                     count_lo_we;
-  logic                     count_hi_we;
-  logic      [    XLEN-1:0] count_wdata;
-  index_t                   count;
-  logic      [SAMPLE_W-1:0] tdata;
-  logic                     tvalid;
-  logic                     tready;
-  logic                     stored;
-  index_t                   stored_index;
-  index_t                   next_index;
-  logic                     running;
-  logic                     overrun;
-  index_t                   lost_index;
+  dfe_cfg_t                  cfg;
+  coef_set_t                 coefs;
+  logic                      count_lo_we;
+  logic                      count_hi_we;
+  logic      [     XLEN-1:0] count_wdata;
+  index_t                    count;
+  logic      [ SAMPLE_W-1:0] tdata;
+  logic                      tvalid;
+  logic                      tready;
+  logic                      stored;
+  index_t                    stored_index;
+  index_t                    next_index;
+  index_t                    guard_index;
+  logic                      running;
+  logic                      overrun;
+  index_t                    lost_index;
+  logic                      request;
+  logic      [   BANK_W-1:0] request_bank;
+  logic      [RS_WORD_W-1:0] time_int;
+  logic      [RS_WORD_W-1:0] time_frac;
+
+  logic                      yield_store;
 
   mbp_own_if own ();
   mbp_bank_if port ();
@@ -57,12 +64,18 @@ module tb_mbp_dfe;
       .tready_o      (tready),
       .own           (own),
       .port          (port),
+      .request_o     (request),
+      .request_bank_o(request_bank),
+      .yield_i       (yield_store),
       .stored_o      (stored),
       .stored_index_o(stored_index),
       .next_index_o  (next_index),
+      .guard_index_o (guard_index),
       .running_o     (running),
       .overrun_o     (overrun),
-      .lost_index_o  (lost_index)
+      .lost_index_o  (lost_index),
+      .time_int_o    (time_int),
+      .time_frac_o   (time_frac)
   );
 
   // ==========================================================================
@@ -82,6 +95,8 @@ module tb_mbp_dfe;
   bit                         check_timing;
   int unsigned                overrun_count;
   index_t                     first_lost;
+  int unsigned                arrived_count;
+  index_t                     waiting       [         $];
 
   function automatic logic [IQ_W-1:0] reference_part(input int unsigned k, input bit upper);
     longint sum;
@@ -192,6 +207,58 @@ module tb_mbp_dfe;
   end
 
   // ==========================================================================
+  // Trigger indices
+  // ==========================================================================
+
+  // Outputs reach the output stage in their expected present cycles, wait
+  // there in index order, and the ninth waiting one is lost. The next index
+  // is the oldest waiting output, and the guard index passes over them. In
+  // a store cycle both are the stored index, unless outputs still wait, which
+  // the guard index keeps passed. A reset clears the queue at its first edge.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      index_t passed;
+      index_t expected_next;
+      index_t expected_guard;
+      passed = cfg.reset ? count : first_index + index_t'(arrived_count);
+      expected_next = stored ? stored_index : cfg.reset ? count
+          : (waiting.size() > 0) ? waiting[0] : passed;
+      expected_guard = (stored && waiting.size() == 0) ? stored_index : passed;
+      if (next_index != expected_next) begin
+        fail($sformatf("next index %0h, expected %0h", next_index, expected_next));
+      end
+      if (guard_index != expected_guard) begin
+        fail($sformatf("guard index %0h, expected %0h", guard_index, expected_guard));
+      end
+    end
+    if (rst_n && cfg.reset) begin
+      waiting.delete();
+    end else if (rst_n) begin
+      if (arrived_count < output_limit() && cycle == expect_present[arrived_count]) begin
+        if (waiting.size() < 8) begin
+          waiting.push_back(first_index + index_t'(arrived_count));
+        end
+        arrived_count++;
+      end
+      if (port.req) begin
+        if (waiting.size() == 0) begin
+          fail("step without a waiting output");
+        end else begin
+          if (u_dut.candidate.index != waiting[0]) begin
+            fail($sformatf(
+                 "step of index %0h, oldest waiting %0h", u_dut.candidate.index, waiting[0]));
+          end
+          void'(waiting.pop_front());
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned output_limit();
+    return (input_count + (1 << cfg.decim_log2) - 1) >> cfg.decim_log2;
+  endfunction
+
+  // ==========================================================================
   // Ownership changes
   // ==========================================================================
 
@@ -234,13 +301,35 @@ module tb_mbp_dfe;
     if (rst_n && !u_dut.out_empty) begin
       fe_next_owner = own.pending[u_dut.out_head.bank] ? own.pending_owner
                                                        : own.owner[u_dut.out_head.bank];
-      if (fe_next_owner == OWNER_FE && !port.req) begin
+      if (fe_next_owner == OWNER_FE && !port.req && !yield_store) begin
         fail("waiting output not presented into an owned bank");
       end
       if (fe_next_owner != OWNER_FE && port.req) begin
         fail("output presented into a bank the front end will not hold");
       end
     end
+  end
+
+  // ==========================================================================
+  // Store order
+  // ==========================================================================
+
+  // A lower channel on the same bank takes the cycle, so a request that
+  // yields stays waiting. The yield is random while the owners toggle.
+  bit toggle_yield;
+
+  always @(posedge clk) begin
+    if (rst_n && port.req && (!request || yield_store || request_bank != port.bank)) begin
+      fail("step without its own request or while yielding");
+    end
+    if (rst_n && request && !yield_store && !port.req) begin
+      fail("request not stepped");
+    end
+  end
+
+  always @(posedge clk) begin
+    #0.5;
+    yield_store = toggle_yield && ($urandom_range(0, 2) == 0);
   end
 
   // ==========================================================================
@@ -281,6 +370,7 @@ module tb_mbp_dfe;
     tick();
     count_hi_we = 1'b0;
     input_count = 0;
+    arrived_count = 0;
     output_count = 0;
     overrun_count = 0;
     filter_free = 0;
@@ -319,6 +409,7 @@ module tb_mbp_dfe;
     tick();
     count_lo_we = 1'b0;
     input_count = 0;
+    arrived_count = 0;
     output_count = 0;
     overrun_count = 0;
     filter_free = 0;
@@ -367,6 +458,7 @@ module tb_mbp_dfe;
     tick();
     count_lo_we   = 1'b0;
     input_count   = 0;
+    arrived_count = 0;
     output_count  = 0;
     overrun_count = 0;
     filter_free   = 0;
@@ -406,6 +498,8 @@ module tb_mbp_dfe;
     own.pending = '0;
     own.pending_owner = OWNER_NONE;
     toggle_owners = 1'b0;
+    toggle_yield = 1'b0;
+    yield_store = 1'b0;
     command_q = 1'b0;
     error_count = 0;
     checked = 0;
@@ -441,9 +535,11 @@ module tb_mbp_dfe;
     output_overrun_case();
     check_timing  = 1'b0;
     toggle_owners = 1'b1;
+    toggle_yield  = 1'b1;
     run_case(32, 0, 300, 10, 1'b0);
     run_case(64, 1, 150, 10, 1'b1);
     toggle_owners = 1'b0;
+    toggle_yield  = 1'b0;
     repeat (4) tick();
     for (int b = 0; b < NUM_BANKS; b++) begin
       own.owner[b] = OWNER_FE;
