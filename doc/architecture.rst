@@ -312,3 +312,45 @@ take of its completing input.
 The buffer writer presents the oldest output when the front end holds its
 bank in the next cycle. It reads the owner in effect, and for a bank with a
 change in flight the owner that the change installs, both from the crossbar.
+
+The front end has four such channels, ``u_chan0`` to ``u_chan3``, each on a
+crossbar port of its own (FE0 to FE3). Channels that share a bank are kept
+apart by a fixed priority in ``mbp_dfe``. Each channel offers the bank of
+its oldest output, and a channel yields when a lower-numbered channel
+requests the same bank in that cycle. The six 3-bit compares act on the
+requests directly, so no grant ripples from channel to channel, and a
+channel that yields keeps its output in the output FIFO. A checker binds to
+``mbp_dfe`` and asserts one store per bank per cycle, lowest channel first.
+
+Fractional resampler
+--------------------
+
+``mbp_dfe_resamp`` sits between the filter and the buffer writer of each
+channel and is bypassed while ``DFE_RS_CTRL.ENABLE`` is 0. It keeps the last
+three filter outputs and, in the cycle f in which a new one arrives, forms
+the three branch sums d3, d2 and d1 of both parts and decides from the time
+register which outputs the new filter output completes. The time is held as
+a 32-bit filter output number, a 32-bit fraction and a 2-bit count of the
+filter outputs still to come before the next output, so the decision needs
+no wide compare. The sums with r and with 2r are formed side by side.
+
+The two real multipliers, one for I and one for Q, make the three Horner
+products of each output. Each product is split into two half products over
+the 10 low and 9 high bits of the multiplier operand and summed with the
+next coefficient in the following cycle, so a result is back two cycles
+after its slot. The first output uses slots f+1, f+3 and f+5 and the second
+f+2, f+4 and f+6, so a filter output holds the multipliers for six cycles
+and filter outputs six or more cycles apart never meet on them. The
+operands of the second output are held apart from those of the next filter
+output, which can arrive in f+6. The scaling by 1/6 is the exact quotient
+floor(4u/3), formed by a constant multiply of shifts and adds. The last
+stage rounds, adds y(i) and saturates. The first output leaves in f+8. The
+second is ready in f+9 and waits in the output register until f+11, so the
+two outputs of one filter output are stored 3 cycles apart.
+
+The channel counts ``DFE_COUNT`` at the resampler's start pulses instead of
+the filter's, and its front index at the resampler's outputs. The guard
+index that goes to the trigger unit is the front index, or the stored index
+in a store cycle with an empty output FIFO. A second subtraction per trigger
+in ``mbp_evt`` compares it with the trigger index, beside the one that
+serves the stale check with the next index.

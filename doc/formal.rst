@@ -9,7 +9,7 @@ ownership table and read returns, the vector queue of the ALU cluster
 sequencer, the job start and interrupt guard of the trigger unit and the
 buffer writes of two front-end channels that share banks. Each is proved
 with SymbiYosys on the RTL as it is built, at full size, because none of
-these units has a size parameter (8 banks, 9 ports, a queue of 4 entries,
+these units has a size parameter (8 banks, 11 ports, a queue of 4 entries,
 16 triggers, and FIFOs of 4 and 8 entries). ``make formal`` runs every
 proof file in ``dv/formal``, with its tasks side by side (``TEST_JOBS`` at
 a time), and fails when a proof or a reachability check fails or leaves no
@@ -24,8 +24,8 @@ property module (``mbp_<unit>_props.sv``) is bound into the unit and holds
 immediate assertions, which the proof tools accept. Its assumptions only
 hold inputs to their legal protocol. Hard reset is asserted in the first
 cycle and released for the rest of every trace, so a hard reset in mid-run
-is not proved. The same properties run in
-simulation as concurrent assertions, in ``dv/bind/mbp_xbar_formal_sva.sv``,
+is not proved. The same properties run in simulation as concurrent
+assertions, in ``dv/bind/mbp_xbar_formal_sva.sv``,
 ``dv/bind/mbp_vseq_formal_sva.sv``, ``dv/bind/mbp_dfe_formal_sva.sv`` and
 ``dv/bind/mbp_dfe_share_sva.sv`` for the crossbar, the sequencer, the
 front-end channel and the store order of the four channels, and in the
@@ -36,7 +36,8 @@ Every proof file has two tasks. The prove task proves the assertions, and
 the cover task shows that the cases the assertions talk about are reached,
 so that no assumption makes a proof vacuous. The table below gives the
 engine and the run time of each task in one ``make formal`` run on the
-project machine, measured while other jobs loaded it.
+project machine, measured while other jobs loaded it. The whole run took
+2 minutes 50 seconds with eight tasks side by side.
 
 .. list-table::
    :header-rows: 1
@@ -50,26 +51,30 @@ project machine, measured while other jobs loaded it.
    * - ``mbp_xbar.sby``
      - k-induction, depth 6 (yices)
      - Unbounded
-     - 147 s
-     - 34 s
+     - 55 s
+     - 16 s
    * - ``mbp_vseq.sby``
      - Property-directed reachability (abc pdr)
      - Unbounded
-     - 123 s
-     - 7 s
+     - 130 s
+     - 2 s
    * - ``mbp_evt.sby``
-     - Property-directed reachability (abc pdr)
+     - k-induction, depth 3 (yices)
      - Unbounded
-     - 59 s
-     - 41 s
+     - 45 s
+     - 46 s
    * - ``mbp_dfe.sby``
      - k-induction, depth 1 (yices)
      - Unbounded
-     - 43 s
-     - 45 s
+     - 96 s
+     - 169 s
 
-The induction depth of the crossbar and front-end proofs only sets how far
-back the step looks. The proofs hold for traces of any length.
+The induction depth of the crossbar, trigger unit and front-end proofs only
+sets how far back the step looks. The proofs hold for traces of any length.
+The trigger unit proof used property-directed reachability before it
+carried the guard property. With the guard's 48-bit distance in the model,
+that engine had not finished after 6 minutes, so the proof was moved to
+k-induction with two lemmas.
 
 Crossbar
 ========

@@ -106,11 +106,13 @@ module mbp_dfe_group_cover
   logic [     PAGE_AW-1:0] offset;
   logic                    write;
   logic                    group_page;
+  logic                    group_step_write;
   logic [NUM_CHANNELS-1:0] group_mask_q;
 
-  assign offset     = reg_addr_i[PAGE_AW-1:0];
-  assign write      = reg_req_i && reg_we_i && !reg_err_i;
-  assign group_page = offset[PAGE_AW-1:CH_LSB] == DFE_GROUP_PAGE;
+  assign offset           = reg_addr_i[PAGE_AW-1:0];
+  assign write            = reg_req_i && reg_we_i && !reg_err_i;
+  assign group_page       = offset[PAGE_AW-1:CH_LSB] == DFE_GROUP_PAGE;
+  assign group_step_write = write && group_page && (offset[REG_W-1:0] == DFE_GROUP_STEP);
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -129,9 +131,9 @@ module mbp_dfe_group_cover
     logic group_step;
     logic running;
 
-    assign own_step = write && (offset == PAGE_AW'((c << CH_LSB) + DFE_RS_STEP));
-    assign group_step = write && group_page && (offset[REG_W-1:0] == DFE_GROUP_STEP) && group_mask_q[c];
-    assign running = cfg_i[c].enable && !cfg_i[c].reset && cfg_i[c].rs_enable;
+    assign own_step   = write && (offset == PAGE_AW'((c << CH_LSB) + DFE_RS_STEP));
+    assign group_step = group_step_write && group_mask_q[c];
+    assign running    = cfg_i[c].enable && !cfg_i[c].reset && cfg_i[c].rs_enable;
 
     cover_step_write_running :
     cover property (@(posedge clk_i) disable iff (!rst_ni) (own_step || group_step) && running);

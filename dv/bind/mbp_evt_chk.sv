@@ -19,8 +19,8 @@ module mbp_evt_chk
 
     // Interrupt output
     input logic                   irq_o,
-    input logic [NUM_SOURCES-1:0] status,
-    input logic [NUM_SOURCES-1:0] en_host
+    input logic [NUM_IRQ-1:0] status,
+    input logic [NUM_IRQ-1:0] en_host
 );
 
   // A fire is decided two cycles after its sample is stored, and its start is

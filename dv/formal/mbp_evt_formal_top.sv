@@ -22,7 +22,6 @@ module mbp_evt_formal_top
     input logic [NUM_CHANNELS-1:0][SAMPLE_INDEX_W-1:0] next_index_i,
     input logic [NUM_CHANNELS-1:0][SAMPLE_INDEX_W-1:0] guard_index_i,
     input logic [NUM_CHANNELS-1:0]                     running_i,
-    input logic [NUM_CHANNELS-1:0]                     overrun_i,
 
     // Controller
     input logic               wfi_wait_i,
@@ -57,15 +56,14 @@ module mbp_evt_formal_top
   /* verilator lint_on UNUSEDSIGNAL */
 
   mbp_evt u_evt (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .core_rst_i  (core_rst_i),
-      .regbus      (regbus),
-      .evt         (evt),
-      .job         (job),
-      .irq         (irq),
-      .fe_overrun_i(overrun_i),
-      .irq_o       (irq_out)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .core_rst_i(core_rst_i),
+      .regbus    (regbus),
+      .evt       (evt),
+      .job       (job),
+      .irq       (irq),
+      .irq_o     (irq_out)
   );
 
 endmodule

@@ -12,6 +12,7 @@ module tb #(
 
   localparam int unsigned RESET_CYCLES = 16;
   localparam int unsigned POLL_CYCLES = 64;
+  localparam int unsigned ABSENT_BEATS = 256;
   localparam logic [31:0] PASS_CODE = 32'd1;
 
   // ==========================================================================
@@ -284,6 +285,14 @@ module tb #(
       .tvalid_o(s_axis_ant3_tvalid),
       .tready_i(s_axis_ant3_tready)
   );
+
+  // Build without the front end
+  if (!HAS_DFE) begin : g_absent_front_end
+    a_absent_tready :
+    assert property (@(posedge clk) !(s_axis_ant0_tready || s_axis_ant1_tready ||
+                                      s_axis_ant2_tready || s_axis_ant3_tready))
+    else $error("tready raised in the build without the front end");
+  end
 
   mbp_irq_monitor irq_monitor (
       .clk_i  (clk),
@@ -747,6 +756,20 @@ module tb #(
       ant3.load(path);
       ant3.start();
     end
+
+    // Without the front end every antenna offers beats that must stay refused
+    if (!HAS_DFE) begin
+      for (int unsigned sample = 0; sample < ABSENT_BEATS; sample ++) begin
+        ant0.push(32'(sample));
+        ant1.push(32'(sample) ^ 32'h5555_5555);
+        ant2.push(32'(sample) ^ 32'hAAAA_AAAA);
+        ant3.push(~32'(sample));
+      end
+      ant0.start();
+      ant1.start();
+      ant2.start();
+      ant3.start();
+    end
   endtask
 
   // A poll cut off by a reset from a hook is repeated. A hook sets poll_hold
@@ -804,6 +827,10 @@ module tb #(
 `ifdef MBP_GLS
     check_known.finish();
 `endif
+    if (!HAS_DFE && (ant0.accepted_count + ant1.accepted_count + ant2.accepted_count
+                     + ant3.accepted_count) != 0) begin
+      note_error("an antenna beat was taken in the build without the front end");
+    end
     if (antenna_log != 0) $fclose(antenna_log);
     if (response_log != 0) $fclose(response_log);
     if (pending_expected_errors() != 0) begin

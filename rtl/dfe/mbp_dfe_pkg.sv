@@ -133,8 +133,13 @@ package mbp_dfe_pkg;
   localparam int unsigned RS_SCALE_TERMS = 11;
   localparam int unsigned RS_SCALE_BITS[RS_SCALE_TERMS] = '{0, 1, 3, 5, 7, 9, 11, 13, 15, 17, 19};
 
-  // Twelve rows through five levels of carry-save adders, then one prefix add
-  function automatic acc_t rs_sum_rows(input rs_rows_t rows);
+  typedef struct packed {
+    acc_t sum;
+    acc_t carry;
+  } rs_pair_t;
+
+  // Twelve rows through five levels of carry-save adders
+  function automatic rs_pair_t rs_reduce_rows(input rs_rows_t rows);
     rs_rows_t level;
     rs_rows_t next;
     acc_t     first;
@@ -152,16 +157,49 @@ package mbp_dfe_pkg;
       end
       level = next;
     end
-    return acc_add(level[0], level[1]);
+    return '{sum: level[0], carry: level[1]};
   endfunction
 
-  function automatic logic [RS_SCALE_W-1:0] rs_scale(input logic [RS_MU_W-1:0] mu);
+  function automatic acc_t rs_sum_rows(input rs_rows_t rows);
+    rs_pair_t pair;
+    pair = rs_reduce_rows(rows);
+    return acc_add(pair.sum, pair.carry);
+  endfunction
+
+  // The scale is split over two cycles. The first keeps the upper halves of
+  // sum and carry and the carry out of the lower halves, the second adds.
+  typedef struct packed {
+    logic [RS_SCALE_W-1:0] sum;
+    logic [RS_SCALE_W-1:0] carry;
+    logic                  low_carry;
+  } rs_scale_part_t;
+
+  function automatic rs_scale_part_t rs_scale_part(input logic [RS_MU_W-1:0] mu);
     rs_rows_t rows;
+    rs_pair_t pair;
+    acc_t     low_sum;
     rows = '0;
     for (int term = 0; term < RS_SCALE_TERMS; term++) begin
       rows[term] = ACC_W'(mu) << RS_SCALE_BITS[term];
     end
-    return RS_SCALE_W'(rs_sum_rows(rows) >> RS_SCALE_SHIFT);
+    pair    = rs_reduce_rows(rows);
+    low_sum = acc_add(ACC_W'(pair.sum[RS_SCALE_SHIFT-1:0]), ACC_W'(pair.carry[RS_SCALE_SHIFT-1:0]));
+    return '{
+        sum: pair.sum[RS_SCALE_SHIFT+:RS_SCALE_W],
+        carry: pair.carry[RS_SCALE_SHIFT+:RS_SCALE_W],
+        low_carry: low_sum[RS_SCALE_SHIFT]
+    };
+  endfunction
+
+  // An extra bit 0, set in the sum, turns the low carry into a carry in
+  function automatic logic [RS_SCALE_W-1:0] rs_scale_add(input rs_scale_part_t part);
+    acc_t total;
+    total = acc_add(ACC_W'({part.sum, 1'b1}), ACC_W'({part.carry, part.low_carry}));
+    return total[RS_SCALE_W:1];
+  endfunction
+
+  function automatic logic [RS_SCALE_W-1:0] rs_scale(input logic [RS_MU_W-1:0] mu);
+    return rs_scale_add(rs_scale_part(mu));
   endfunction
 
 endpackage

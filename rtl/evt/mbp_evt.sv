@@ -15,9 +15,6 @@ module mbp_evt
     mbp_job_if.evt      job,
     mbp_irq_if.sink     irq,
 
-    // Front-end overruns, one a channel
-    input logic [NUM_CHANNELS-1:0] fe_overrun_i,
-
     output logic irq_o
 );
 
@@ -87,7 +84,7 @@ module mbp_evt
   // Guard and write-one-to-clear masks
   // ==========================================================================
   logic [     GUARD_W-1:0] guard_q;
-  logic [ NUM_SOURCES-1:0] status_clear;
+  logic [     NUM_IRQ-1:0] status_clear;
   logic [NUM_TRIGGERS-1:0] missed_clear;
   logic [NUM_TRIGGERS-1:0] late_clear;
   logic [NUM_TRIGGERS-1:0] stale_clear;
@@ -100,7 +97,7 @@ module mbp_evt
     end
   end
 
-  assign status_clear = (write && offset == EVT_IRQ_STATUS) ? regbus.wdata[NUM_SOURCES-1:0] : '0;
+  assign status_clear = (write && offset == EVT_IRQ_STATUS) ? regbus.wdata[NUM_IRQ-1:0] : '0;
   assign missed_clear = (write && offset == EVT_MISSED) ? regbus.wdata[NUM_TRIGGERS-1:0] : '0;
   assign late_clear   = (write && offset == EVT_LATE) ? regbus.wdata[NUM_TRIGGERS-1:0] : '0;
   assign stale_clear  = (write && offset == EVT_STALE) ? regbus.wdata[NUM_TRIGGERS-1:0] : '0;
@@ -155,19 +152,16 @@ module mbp_evt
   // ==========================================================================
   // Interrupt controller
   // ==========================================================================
-  logic [NUM_SOURCES-1:0] irq_set;
-  logic [NUM_SOURCES-1:0] status;
-  logic [NUM_SOURCES-1:0] en_host;
-  logic [NUM_SOURCES-1:0] en_ctl;
+  logic [NUM_IRQ-1:0] irq_set;
+  logic [NUM_IRQ-1:0] status;
+  logic [NUM_IRQ-1:0] en_host;
+  logic [NUM_IRQ-1:0] en_ctl;
 
   always_comb begin
-    irq_set                 = NUM_SOURCES'(irq.set);
+    irq_set                 = irq.set;
     irq_set[IRQ_TRIG_MISS]  = irq.set[IRQ_TRIG_MISS] || irq_miss;
     irq_set[IRQ_TRIG_LATE]  = irq.set[IRQ_TRIG_LATE] || irq_late;
     irq_set[IRQ_TRIG_STALE] = irq.set[IRQ_TRIG_STALE] || irq_stale;
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      irq_set[FE_OVR_BIT[c]] = irq_set[FE_OVR_BIT[c]] || fe_overrun_i[c];
-    end
   end
 
   mbp_evt_irq u_irq (
@@ -177,7 +171,7 @@ module mbp_evt
       .status_clear_i (status_clear),
       .en_host_write_i(write && offset == EVT_IRQ_EN_HOST),
       .en_ctl_write_i (write && offset == EVT_IRQ_EN_CTL),
-      .wdata_i        (regbus.wdata[NUM_SOURCES-1:0]),
+      .wdata_i        (regbus.wdata[NUM_IRQ-1:0]),
       .status_o       (status),
       .en_host_o      (en_host),
       .en_ctl_o       (en_ctl),
@@ -209,9 +203,9 @@ module mbp_evt
   always_comb begin
     read_value = '0;
     unique case (offset)
-      EVT_IRQ_STATUS: read_value[NUM_SOURCES-1:0] = status;
-      EVT_IRQ_EN_HOST: read_value[NUM_SOURCES-1:0] = en_host;
-      EVT_IRQ_EN_CTL: read_value[NUM_SOURCES-1:0] = en_ctl;
+      EVT_IRQ_STATUS: read_value[NUM_IRQ-1:0] = status;
+      EVT_IRQ_EN_HOST: read_value[NUM_IRQ-1:0] = en_host;
+      EVT_IRQ_EN_CTL: read_value[NUM_IRQ-1:0] = en_ctl;
       EVT_GUARD: read_value[GUARD_W-1:0] = guard_q;
       EVT_ARMED: read_value[NUM_TRIGGERS-1:0] = armed;
       EVT_MISSED: read_value[NUM_TRIGGERS-1:0] = missed;

@@ -3,31 +3,31 @@
 // ============================================================================
 
 module mbp_evt_irq
-  import mbp_evt_pkg::*;
+  import mbp_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
 
-    input logic [NUM_SOURCES-1:0] set_i,
+    input logic [NUM_IRQ-1:0] set_i,
 
     // Register writes
-    input logic [NUM_SOURCES-1:0] status_clear_i,
+    input logic [NUM_IRQ-1:0] status_clear_i,
     input logic                   en_host_write_i,
     input logic                   en_ctl_write_i,
-    input logic [NUM_SOURCES-1:0] wdata_i,
+    input logic [NUM_IRQ-1:0] wdata_i,
 
     // Register state
-    output logic [NUM_SOURCES-1:0] status_o,
-    output logic [NUM_SOURCES-1:0] en_host_o,
-    output logic [NUM_SOURCES-1:0] en_ctl_o,
+    output logic [NUM_IRQ-1:0] status_o,
+    output logic [NUM_IRQ-1:0] en_host_o,
+    output logic [NUM_IRQ-1:0] en_ctl_o,
 
     output logic irq_o,
     output logic irq_ext_o
 );
 
-  logic [NUM_SOURCES-1:0] status_q;
-  logic [NUM_SOURCES-1:0] en_host_q;
-  logic [NUM_SOURCES-1:0] en_ctl_q;
+  logic [NUM_IRQ-1:0] status_q;
+  logic [NUM_IRQ-1:0] en_host_q;
+  logic [NUM_IRQ-1:0] en_ctl_q;
   logic                   irq_q;
 
   // Sticky status, a set in the cycle of a clear wins

@@ -18,19 +18,6 @@ package mbp_evt_pkg;
   localparam int unsigned LATE_W = 32;
   localparam int unsigned CHANNEL_W = $clog2(NUM_CHANNELS);
 
-  // ==========================================================================
-  // Interrupt sources
-  // ==========================================================================
-  // The overruns of channels 2 and 3 sit above the sources of the interrupt
-  // interface, so the front-end overruns arrive on a port of their own.
-  localparam int unsigned NUM_SOURCES = 14;
-  localparam int unsigned FE_OVR_BIT[NUM_CHANNELS] = '{
-      int'(IRQ_FE0_OVR),
-      int'(IRQ_FE1_OVR),
-      12,
-      13
-  };
-
   // Offset bits that pick a trigger and its register
   localparam int unsigned TRIG_SEL_LSB = 4;
   localparam int unsigned TRIG_REG_LSB = 2;

@@ -134,18 +134,20 @@ package mbp_pkg;
   typedef enum logic [3:0] {
     IRQ_ALU_FAULT = 4'd0,
     IRQ_MAC_FAULT = 4'd1,
-    IRQ_DMA_DONE  = 4'd2,
+    IRQ_DMA_DONE = 4'd2,
     IRQ_DMA_ERROR = 4'd3,
-    IRQ_FE0_OVR   = 4'd4,
-    IRQ_FE1_OVR   = 4'd5,
+    IRQ_FE0_OVR = 4'd4,
+    IRQ_FE1_OVR = 4'd5,
     IRQ_TRIG_MISS = 4'd6,
     IRQ_TRIG_LATE = 4'd7,
     IRQ_TRIG_STALE = 4'd8,
-    IRQ_H2C_BELL  = 4'd9,
-    IRQ_C2H_BELL  = 4'd10,
-    IRQ_MAC_FIFO  = 4'd11
+    IRQ_H2C_BELL = 4'd9,
+    IRQ_C2H_BELL = 4'd10,
+    IRQ_MAC_FIFO = 4'd11,
+    IRQ_FE2_OVR = 4'd12,
+    IRQ_FE3_OVR = 4'd13
   } irq_src_e;
-  localparam int unsigned NUM_IRQ = 12;
+  localparam int unsigned NUM_IRQ = 14;
 
   // XBAR
   localparam logic [PAGE_AW-1:0] XBAR_OWN_CMD = 12'h000;

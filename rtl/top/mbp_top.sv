@@ -481,18 +481,21 @@ module mbp_top
     irq.set[IRQ_DMA_ERROR] = dma_irq_error;
     irq.set[IRQ_H2C_BELL]  = mbx_irq_h2c;
     irq.set[IRQ_C2H_BELL]  = mbx_irq_c2h;
+    irq.set[IRQ_FE0_OVR]   = fe_irq_overrun[0];
+    irq.set[IRQ_FE1_OVR]   = fe_irq_overrun[1];
+    irq.set[IRQ_FE2_OVR]   = fe_irq_overrun[2];
+    irq.set[IRQ_FE3_OVR]   = fe_irq_overrun[3];
   end
 
   mbp_evt u_evt (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .core_rst_i  (core_rst),
-      .regbus      (page_bus[PAGE_EVT]),
-      .evt         (samples),
-      .job         (job),
-      .irq         (irq),
-      .fe_overrun_i(fe_irq_overrun),
-      .irq_o       (irq_o)
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .core_rst_i(core_rst),
+      .regbus    (page_bus[PAGE_EVT]),
+      .evt       (samples),
+      .job       (job),
+      .irq       (irq),
+      .irq_o     (irq_o)
   );
 
 endmodule

@@ -97,10 +97,11 @@ module tb_mbp_evt;
   bit          fe_random_drop = 0;
 
   initial begin
-    evt.stored     = '0;
-    evt.index      = '0;
-    evt.next_index = '0;
-    evt.running    = '0;
+    evt.stored      = '0;
+    evt.index       = '0;
+    evt.next_index  = '0;
+    evt.guard_index = '0;
+    evt.running     = '0;
     for (int ch = 0; ch < NC; ch++) begin
       fe_count[ch]   = '0;
       fe_running[ch] = 1'b0;
@@ -125,10 +126,11 @@ module tb_mbp_evt;
       end else if (slot && fe_random_drop && ($urandom_range(0, 15) == 0)) begin
         drop = 1'b1;
       end
-      evt.stored[ch]     <= slot && !drop;
-      evt.index[ch]      <= fe_count[ch];
-      evt.next_index[ch] <= fe_count[ch];
-      evt.running[ch]    <= fe_running[ch];
+      evt.stored[ch]      <= slot && !drop;
+      evt.index[ch]       <= fe_count[ch];
+      evt.next_index[ch]  <= fe_count[ch];
+      evt.guard_index[ch] <= fe_count[ch];
+      evt.running[ch]     <= fe_running[ch];
       if (slot) fe_count[ch] = fe_count[ch] + 1;
     end
   end
@@ -294,7 +296,7 @@ module tb_mbp_evt;
 
   typedef struct {
     index_t             index[NT];
-    bit                 channel[NT];
+    logic [1:0]         channel[NT];
     logic [13:0]        entry[NT];
     bit                 armed[NT];
     int unsigned        guard;
@@ -307,7 +309,7 @@ module tb_mbp_evt;
 
   // Architectural state
   index_t                        ref_index        [     NT];
-  bit                            ref_channel      [     NT];
+  logic            [        1:0] ref_channel      [     NT];
   logic            [       13:0] ref_entry        [     NT];
   bit                            ref_armed        [     NT];
   bit                            ref_missed       [     NT];
@@ -341,7 +343,7 @@ module tb_mbp_evt;
   function automatic void ref_clear_triggers();
     for (int t = 0; t < NT; t++) begin
       ref_index[t]   = '0;
-      ref_channel[t] = 1'b0;
+      ref_channel[t] = '0;
       ref_entry[t]   = '0;
       ref_armed[t]   = 1'b0;
       ref_missed[t]  = 1'b0;
@@ -391,7 +393,7 @@ module tb_mbp_evt;
     if (offset >= EVT_TRIG_BASE && offset < EVT_TRIG_BASE + NT * EVT_TRIG_STRIDE) begin
       int unsigned t = (offset - EVT_TRIG_BASE) / EVT_TRIG_STRIDE;
       unique case (offset[3:0])
-        EVT_TRIG_CFG: value = {27'd0, ref_channel[t], 3'd0, ref_arm_view(t, now)};
+        EVT_TRIG_CFG: value = {26'd0, ref_channel[t], 3'd0, ref_arm_view(t, now)};
         EVT_TRIG_INDEX_LO: value = ref_index[t][31:0];
         EVT_TRIG_INDEX_HI: value = {16'd0, ref_index[t][47:32]};
         EVT_TRIG_ENTRY: value = {16'd0, ref_entry[t], 2'd0};
@@ -597,7 +599,7 @@ module tb_mbp_evt;
         int unsigned t = (offset - EVT_TRIG_BASE) / EVT_TRIG_STRIDE;
         unique case (offset[3:0])
           EVT_TRIG_CFG: begin
-            ref_channel[t] = bus.wdata[4];
+            ref_channel[t] = bus.wdata[5:4];
             ref_writes[now%HISTORY] = '{valid: 1'b1, trig: t, arm: bus.wdata[0]};
           end
           EVT_TRIG_INDEX_LO: ref_index[t][31:0] = bus.wdata;

@@ -23,6 +23,8 @@ module tb_xbar;
       OWNER_MAC,
       OWNER_DMA,
       OWNER_FE,
+      OWNER_FE,
+      OWNER_FE,
       OWNER_FE
   };
 
@@ -415,7 +417,8 @@ module tb_xbar;
 
   function automatic bit port_writes(input int port);
     case (port)
-      int'(PORT_ALU_S), int'(PORT_MAC_S), int'(PORT_FE0), int'(PORT_FE1): return 1'b1;
+      int'(PORT_ALU_S), int'(PORT_MAC_S), int'(PORT_FE0), int'(PORT_FE1), int'(PORT_FE2), int'(PORT_FE3):
+      return 1'b1;
       int'(PORT_DMA): return chance(50);
       default: return 1'b0;
     endcase
@@ -465,7 +468,7 @@ module tb_xbar;
     else if (owned.size() > 0 || chance(10)) bank = free_banks[rnd(free_banks.size())];
     else return;
 
-    single = port == int'(PORT_FE0) || port == int'(PORT_FE1);
+    single = port >= int'(PORT_FE0);
     desc   = random_desc(single);
     if (single) begin
       size = 1;
