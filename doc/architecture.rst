@@ -342,9 +342,12 @@ after its slot. The first output uses slots f+1, f+3 and f+5 and the second
 f+2, f+4 and f+6, so a filter output holds the multipliers for six cycles
 and filter outputs six or more cycles apart never meet on them. The
 operands of the second output are held apart from those of the next filter
-output, which can arrive in f+6. The scaling by 1/6 is the exact quotient
-floor(4u/3), formed by a constant multiply of shifts and adds. The last
-stage rounds, adds y(i) and saturates. The first output leaves in f+8. The
+output, which can arrive in f+6, and d1 takes its last term from the delay
+line in f+1 to keep the filter's result off that path. One fraction
+register holds u of the first output until f+2 and of the second from f+3.
+The scaling by 1/6 is the exact quotient floor(4u/3), a constant multiply
+of shifts and adds whose carry-save rows are registered before the final
+add. The last stage rounds, adds y(i) and saturates. The first output leaves in f+8. The
 second is ready in f+9 and waits in the output register until f+11, so the
 two outputs of one filter output are stored 3 cycles apart.
 

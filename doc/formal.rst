@@ -36,8 +36,11 @@ Every proof file has two tasks. The prove task proves the assertions, and
 the cover task shows that the cases the assertions talk about are reached,
 so that no assumption makes a proof vacuous. The table below gives the
 engine and the run time of each task in one ``make formal`` run on the
-project machine, measured while other jobs loaded it. The whole run took
-2 minutes 50 seconds with eight tasks side by side.
+project machine, which was otherwise nearly idle. The whole run took 2
+minutes 22 seconds with eight tasks side by side. In an earlier run while
+other jobs loaded the machine heavily, the same tasks took up to three
+times as long, and the front-end cover task took 374 seconds before its
+deepest cases were moved to channel 1 alone (section Front-end channels).
 
 .. list-table::
    :header-rows: 1
@@ -51,23 +54,23 @@ project machine, measured while other jobs loaded it. The whole run took
    * - ``mbp_xbar.sby``
      - k-induction, depth 6 (yices)
      - Unbounded
-     - 55 s
+     - 37 s
      - 16 s
    * - ``mbp_vseq.sby``
      - Property-directed reachability (abc pdr)
      - Unbounded
-     - 130 s
+     - 141 s
      - 2 s
    * - ``mbp_evt.sby``
      - k-induction, depth 3 (yices)
      - Unbounded
-     - 45 s
-     - 46 s
+     - 27 s
+     - 29 s
    * - ``mbp_dfe.sby``
      - k-induction, depth 1 (yices)
      - Unbounded
-     - 96 s
-     - 169 s
+     - 75 s
+     - 82 s
 
 The induction depth of the crossbar, trigger unit and front-end proofs only
 sets how far back the step looks. The proofs hold for traces of any length.
@@ -401,6 +404,13 @@ simulation.
 
 A further lemma on the model alone keeps the distance from a waiting
 watched output to the next arriving output below 2^47.
+
+The cover task shows every case on channel 1, whose model also sees channel
+0's steps, and the shallow ones on channel 0 as well. A lost output needs 8
+outputs queued first, about 60 cycles from reset, so the two loss cases are
+shown on channel 1 only. Both channels share every assumption, so a trace
+that reaches them on channel 1 shows that the assumptions do not rule them
+out.
 
 The offset lemma is written bit by bit (the bits under the segment mask
 follow the index and the others equal the base), which needs the base to be

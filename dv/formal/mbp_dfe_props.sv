@@ -429,13 +429,14 @@ module mbp_dfe_props
              (cfg_i.second_bank != cfg_i.first_bank));
       stored_after_wait : cover (watch_stored && (watch_age > 5'd20));
       stored_in_reset : cover (stored_i && cfg_i.reset);
-      output_lost : cover (watch_lost);
       input_lost : cover (in_lost);
-      both_lost : cover (in_lost && out_lost);
       guard_ahead_of_next : cover (watch_waiting && (guard_lead != '0));
     end
   end
 
+  // An output is lost only after 8 outputs queued, about 60 cycles from
+  // reset, so these deep cases are shown on channel 1 alone to keep the cover
+  // run short. Both channels share every assumption.
   if (CHANNEL > 0) begin : g_lower_cover
     logic waited_q;
 
@@ -445,6 +446,8 @@ module mbp_dfe_props
       if (!init_q) begin
         wait_for_lower : cover (due && !present);
         stored_after_lower : cover (watch_present && waited_q);
+        output_lost : cover (watch_lost);
+        both_lost : cover (in_lost && out_lost);
       end
     end
   end

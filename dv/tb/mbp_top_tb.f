@@ -38,12 +38,20 @@ dv/bind/mbp_dfe_chk.sv
 dv/bind/mbp_dfe_cover.sv
 dv/bind/mbp_dfe_bind.sv
 dv/bind/mbp_dfe_store_chk.sv
+dv/bind/mbp_dfe_resamp_chk.sv
+dv/bind/mbp_dfe_resamp_bind.sv
 dv/formal/mbp_dfe_ref.sv
 dv/bind/mbp_dfe_formal_sva.sv
 dv/bind/mbp_dfe_formal_bind.sv
+dv/bind/mbp_dfe_share_sva.sv
+dv/bind/mbp_dfe_group_cover.sv
+dv/bind/mbp_dfe_share_bind.sv
 dv/bind/mbp_evt_chk.sv
 dv/bind/mbp_evt_cover.sv
 dv/bind/mbp_evt_bind.sv
+dv/bind/mbp_evt_formal_sva.sv
+dv/bind/mbp_evt_guard_cover.sv
+dv/bind/mbp_evt_formal_bind.sv
 dv/bind/mbp_cgen_chk.sv
 dv/bind/mbp_cgen_ctx_chk.sv
 dv/bind/mbp_cgen_cover.sv

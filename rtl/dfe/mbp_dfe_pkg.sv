@@ -134,8 +134,8 @@ package mbp_dfe_pkg;
   localparam int unsigned RS_SCALE_BITS[RS_SCALE_TERMS] = '{0, 1, 3, 5, 7, 9, 11, 13, 15, 17, 19};
 
   typedef struct packed {
-    acc_t sum;
-    acc_t carry;
+    acc_t sum_row;
+    acc_t carry_row;
   } rs_pair_t;
 
   // Twelve rows through five levels of carry-save adders
@@ -157,45 +157,49 @@ package mbp_dfe_pkg;
       end
       level = next;
     end
-    return '{sum: level[0], carry: level[1]};
+    return '{sum_row: level[0], carry_row: level[1]};
   endfunction
 
   function automatic acc_t rs_sum_rows(input rs_rows_t rows);
     rs_pair_t pair;
     pair = rs_reduce_rows(rows);
-    return acc_add(pair.sum, pair.carry);
+    return acc_add(pair.sum_row, pair.carry_row);
   endfunction
 
   // The scale is split over two cycles. The first keeps the upper halves of
   // sum and carry and the carry out of the lower halves, the second adds.
   typedef struct packed {
-    logic [RS_SCALE_W-1:0] sum;
-    logic [RS_SCALE_W-1:0] carry;
+    logic [RS_SCALE_W-1:0] sum_row;
+    logic [RS_SCALE_W-1:0] carry_row;
     logic                  low_carry;
   } rs_scale_part_t;
 
   function automatic rs_scale_part_t rs_scale_part(input logic [RS_MU_W-1:0] mu);
-    rs_rows_t rows;
-    rs_pair_t pair;
-    acc_t     low_sum;
+    rs_rows_t       rows;
+    rs_pair_t       pair;
+    acc_t           low_sum_row;
+    acc_t           low_carry_row;
+    rs_scale_part_t part;
     rows = '0;
     for (int term = 0; term < RS_SCALE_TERMS; term++) begin
       rows[term] = ACC_W'(mu) << RS_SCALE_BITS[term];
     end
-    pair    = rs_reduce_rows(rows);
-    low_sum = acc_add(ACC_W'(pair.sum[RS_SCALE_SHIFT-1:0]), ACC_W'(pair.carry[RS_SCALE_SHIFT-1:0]));
-    return '{
-        sum: pair.sum[RS_SCALE_SHIFT+:RS_SCALE_W],
-        carry: pair.carry[RS_SCALE_SHIFT+:RS_SCALE_W],
-        low_carry: low_sum[RS_SCALE_SHIFT]
-    };
+    pair           = rs_reduce_rows(rows);
+    low_sum_row    = ACC_W'(pair.sum_row[RS_SCALE_SHIFT-1:0]);
+    low_carry_row  = ACC_W'(pair.carry_row[RS_SCALE_SHIFT-1:0]);
+    part.sum_row   = pair.sum_row[RS_SCALE_SHIFT+:RS_SCALE_W];
+    part.carry_row = pair.carry_row[RS_SCALE_SHIFT+:RS_SCALE_W];
+    part.low_carry = 1'(acc_add(low_sum_row, low_carry_row) >> RS_SCALE_SHIFT);
+    return part;
   endfunction
 
   // An extra bit 0, set in the sum, turns the low carry into a carry in
   function automatic logic [RS_SCALE_W-1:0] rs_scale_add(input rs_scale_part_t part);
-    acc_t total;
-    total = acc_add(ACC_W'({part.sum, 1'b1}), ACC_W'({part.carry, part.low_carry}));
-    return total[RS_SCALE_W:1];
+    acc_t sum_row;
+    acc_t carry_row;
+    sum_row   = ACC_W'({part.sum_row, 1'b1});
+    carry_row = ACC_W'({part.carry_row, part.low_carry});
+    return RS_SCALE_W'(acc_add(sum_row, carry_row) >> 1);
   endfunction
 
   function automatic logic [RS_SCALE_W-1:0] rs_scale(input logic [RS_MU_W-1:0] mu);

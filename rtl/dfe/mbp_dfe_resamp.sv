@@ -140,20 +140,18 @@ module mbp_dfe_resamp
   assign launch       = arrive && (remaining_q == 2'd0);
   assign launch_two   = launch && (carry_one == 2'd0);
 
-  // Two outputs from one filter output leave the integer part one higher
+  // With one output as with two, the integer part gains 1 + carry_one[1] and
+  // the count restarts at carry_one[1], so only the fraction waits for the
+  // whole carry
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i || !enable_i) begin
       remaining_q <= 2'd2;
       time_int_q  <= '0;
       time_frac_q <= tau0_i;
-    end else if (launch_two) begin
-      remaining_q <= 2'd0;
-      time_int_q  <= int_plus_one;
-      time_frac_q <= after_two;
     end else if (launch) begin
-      remaining_q <= carry_one - 2'd1;
+      remaining_q <= {1'b0, carry_one[1]};
       time_int_q  <= carry_one[1] ? int_plus_two : int_plus_one;
-      time_frac_q <= after_one[TIME_W-1:0];
+      time_frac_q <= (carry_one == 2'd0) ? after_two : after_one[TIME_W-1:0];
     end else if (arrive) begin
       remaining_q <= remaining_q - 2'd1;
     end
@@ -164,7 +162,7 @@ module mbp_dfe_resamp
 
   assign idle        = clear_i || !enable_i;
   assign time_int_o  = idle ? '0 : time_int_q;
-  assign time_frac_o = idle ? tau0_i : time_frac_q;
+  assign time_frac_o = clear_i ? tau0_i : enable_i ? time_frac_q : tau0_i;
 
   // ==========================================================================
   // Stage tokens
@@ -189,29 +187,27 @@ module mbp_dfe_resamp
   // in f+2, f+4 and f+6, so a filter output holds the multipliers for six
   // cycles and any spacing of six or more keeps them apart. The second result
   // then waits in the output register until its ready cycle f+11.
-  logic load_second_diff;
+  logic finish_linear;
   logic load_first_mu;
   logic load_second_mu;
+  logic move_second_mu;
   logic load_scale;
   logic load_horner;
   logic multiply;
   logic add_quadratic;
   logic add_linear;
   logic add_final;
-  logic load_scale_first;
-  logic load_scale_second;
   logic round;
 
-  assign load_second_diff = second_q[0];
+  assign finish_linear = first_q[0];
   assign load_first_mu = first_q[1];
   assign load_second_mu = second_q[0] || second_q[2];
+  assign move_second_mu = second_q[1];
   assign load_scale = first_q[3] || second_q[4];
   assign load_horner = first_q[1] || second_q[2] || first_q[3] || second_q[4];
   assign add_quadratic = first_q[1] || second_q[2];
   assign add_linear = first_q[3] || second_q[4];
   assign add_final = first_q[5] || second_q[6];
-  assign load_scale_first = first_q[2];
-  assign load_scale_second = second_q[3];
   assign round = first_q[6] || second_q[7];
 
   assign multiply = |{first_q[0], first_q[2], first_q[4], second_q[1], second_q[3], second_q[5]};
@@ -224,23 +220,28 @@ module mbp_dfe_resamp
   // ==========================================================================
   // Fractional delays and scales
   // ==========================================================================
-  mu_t    first_mu_q;
-  mu_t    second_mu_q;
-  scale_t scale_q;
+  mu_t            mu_q;
+  mu_t            second_mu_q;
+  rs_scale_part_t scale_part_q;
+  scale_t         scale_q;
 
+  // mu_q holds the first output's fraction up to f+2 and the second's from
+  // f+3, so the scale needs no select. second_mu_q loads on every launch to
+  // keep the step add off its enable.
   always_ff @(posedge clk_i) begin
     if (launch) begin
-      first_mu_q <= time_frac_q[TIME_W-1-:MU_W];
-    end
-    if (launch_two) begin
+      mu_q        <= time_frac_q[TIME_W-1-:MU_W];
       second_mu_q <= after_one[TIME_W-1-:MU_W];
+    end else if (move_second_mu) begin
+      mu_q <= second_mu_q;
     end
   end
 
+  // scale_q trails mu_q by two cycles, so it holds the first output's scale
+  // in f+4 and the second's in f+5
   always_ff @(posedge clk_i) begin
-    if (load_scale_first || load_scale_second) begin
-      scale_q <= rs_scale(load_scale_second ? second_mu_q : first_mu_q);
-    end
+    scale_part_q <= rs_scale_part(mu_q);
+    scale_q      <= rs_scale_add(scale_part_q);
   end
 
   // Both multipliers take the same fraction or scale
@@ -252,7 +253,7 @@ module mbp_dfe_resamp
     end else if (load_second_mu) begin
       multiplier_q <= scale_t'(second_mu_q);
     end else if (load_first_mu) begin
-      multiplier_q <= scale_t'(first_mu_q);
+      multiplier_q <= scale_t'(mu_q);
     end else if (load_scale) begin
       multiplier_q <= scale_q;
     end
@@ -293,7 +294,6 @@ module mbp_dfe_resamp
     diff_t linear_rest;
     diff_t cubic;
     diff_t quadratic;
-    diff_t linear;
 
     assign a           = diff_t'(line_q[2]);
     assign b           = diff_t'(line_q[1]);
@@ -303,19 +303,21 @@ module mbp_dfe_resamp
     assign linear_rest = (triple(c) <<< 1) - triple(b) - (a <<< 1);
     assign cubic       = DIFF_W'(wide_add(WIDE_W'(cubic_rest), WIDE_W'(d)));
     assign quadratic   = triple(a + c - (b <<< 1));
-    assign linear      = DIFF_W'(wide_add(WIDE_W'(linear_rest), WIDE_W'(-d)));
 
-    diff_t cubic_q;
     diff_t quadratic_q;
     diff_t linear_q;
+    diff_t linear;
+
+    // linear_q takes its -d in f+1, from line_q[0], so that the filter's
+    // output logic and this add fall in separate cycles
+    assign linear = DIFF_W'(wide_add(WIDE_W'(linear_q), WIDE_W'(-c)));
 
     always_ff @(posedge clk_i) begin
       if (launch) begin
         quadratic_q <= quadratic;
-        linear_q    <= linear;
-      end
-      if (launch_two) begin
-        cubic_q <= cubic;
+        linear_q    <= linear_rest;
+      end else if (finish_linear) begin
+        linear_q <= linear;
       end
     end
 
@@ -340,11 +342,10 @@ module mbp_dfe_resamp
         WIDE_W'(high_q) <<< LOW_W, WIDE_W'(low_q), WIDE_W'(addend) <<< HORNER_SHIFT
     );
 
+    // d3 stays in operand_q through f+2 for the second output's product
     always_ff @(posedge clk_i) begin
       if (launch) begin
         operand_q <= operand_t'(cubic);
-      end else if (load_second_diff) begin
-        operand_q <= operand_t'(cubic_q);
       end else if (load_horner) begin
         operand_q <= horner[HORNER_SHIFT+:OPERAND_W];
       end

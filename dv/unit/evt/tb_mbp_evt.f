@@ -11,6 +11,9 @@ rtl/evt/mbp_evt.sv
 dv/bind/mbp_evt_chk.sv
 dv/bind/mbp_evt_cover.sv
 dv/bind/mbp_evt_bind.sv
+dv/bind/mbp_evt_formal_sva.sv
+dv/bind/mbp_evt_guard_cover.sv
+dv/bind/mbp_evt_formal_bind.sv
 dv/tb/mbp_tb_pkg.sv
 dv/tb/mbp_tb_clkrst.sv
 dv/tb/mbp_watchdog.sv
