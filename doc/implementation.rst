@@ -1325,6 +1325,109 @@ route, as the table below gives.
      - 0, 0, 0
      - pass (exit 0)
 
+Four-Antenna Front End
+======================
+
+The four-channel front end adds two channels, a resampler in every channel,
+the store order between channels, the group registers and the guard index,
+and it widens the crossbar to 11 ports and the trigger unit to four
+channels and 14 interrupt sources. The first version of the resampler met
+2.713 ns alone by 23 ps but missed by 150.5 ps in the whole block, on the
+constant multiply of the 1/6 scaling from an operand selected by the stage
+tokens in the same cycle. The scaling now takes two cycles with the
+carry-save rows registered, and d1 takes its last term from the delay line
+in f+1, which removed a second path of -27.9 ps from the filter's result.
+The resampler alone then met by 105.9 ps.
+
+The table below gives ``make synth`` and ``make synth SYNTH_BUILD=min`` on
+commit ``f72421f``, whose RTL is that of the four-channel front end, beside
+the figures of the block with BFLY4 (``bea01db``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Figure
+     - Four channels (``f72421f``)
+     - With BFLY4 (``bea01db``)
+   * - Cells and registers, default build
+     - 445,607 and 65,398
+     - as given in section Radix-4 Datapath
+   * - Worst slack, default build, failing endpoints
+     - +145.8 ps (``mbp_cmac``), 0
+     - +185.9 ps, 0
+   * - ``mbp_dfe`` cells, registers, area and worst slack
+     - 167,013, 29,704, 23,758.4 um2, +188.7 ps
+     - 67,090, 13,368, 9,816.0 um2 (release figures)
+   * - ``mbp_evt`` cells, registers and worst slack
+     - 28,220, 3,130, +488.6 ps
+     - 21,105, 2,704, +569.8 ps (release figures)
+   * - ``mbp_xbar`` cells, registers and worst slack
+     - 15,420, 2,559, +413.3 ps
+     - \-
+   * - Worst slack, minimal build, failing endpoints
+     - +82.3 ps, 0
+     - +116.5 ps, 0
+
+The units that the four-channel front end changed were laid out by ``make
+pnr`` on the same RTL and checked by ``make lec``, as the table below
+gives. ``mbp_dfe`` was laid out whole, and one channel (``mbp_dfe_chan``,
+with its filter and resampler) also alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 14 14 14 14 14
+
+   * - Unit
+     - Instances
+     - Setup (WC)
+     - Hold
+     - Router DRC, unrouted
+     - Slew, cap, fan-out
+     - Equivalence
+   * - ``mbp_dfe``
+     - 193,236
+     - +27.3 ps
+     - +11.1 ps
+     - 0, 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_dfe_chan``
+     - 44,684
+     - +57.3 ps
+     - +12.1 ps
+     - 0, 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_evt``
+     - 29,048
+     - +178.3 ps
+     - +17.4 ps
+     - 0, 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_xbar``
+     - 53,922
+     - +14.2 ps
+     - +2.1 ps
+     - 0, 0
+     - 0
+     - pass (exit 0)
+
+The whole default build was laid out as one block on the same RTL by
+``make pnr PNR_UNIT=mbp_top PNR_CORES=3``, with the settings and hooks of
+the block with BFLY4. It has 508,936 instances and 152 macros, and it
+passes every check of ``make pnr``, with setup +6.8 ps at the slow corner,
+hold +13.4 ps at the fast corner, no pin over the slew, capacitance or
+fan-out limit, no router DRC violation and no unrouted net.
+@TOP_LEC@
+
+The synthesized netlist of the default build ran ``top_fe4_fir``, added to
+the gate-level list, and ``top_dfe_fir`` with ``make gls``. Both pass, with
+the memory images equal to the model's and every output known after reset.
+The resampler is not part of a gate-level test, because the tests that run
+it compare the buffer stores through internal names.
+
 Misses
 ======
 

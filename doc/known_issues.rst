@@ -18,6 +18,8 @@ found by a test, a probe or by reading the design, each with its reason.
 
    * - Item
      - Reason
+   * - Later work not yet built
+     - The soft-bit demapper, SECDED on the banks and the third cluster for Doppler search, items of later work in the requirements, are not built. Radix-4 and mixed-radix transforms and the four-antenna front end with its fractional resampler are built
    * - Synthesis margins move from run to run
      - ``make synth`` and ``make synth SYNTH_BUILD=min`` meet 2.713 ns in every unit at commit ``e33cf69`` (worst slack +60.0 ps and +129.6 ps) and on the block with BFLY4 at ``bea01db`` (+185.9 ps and +116.5 ps). Synthesis gives the same netlist for the same inputs, but a change in one unit moves the margins of others by up to about 250 ps. During the BFLY4 closure the controller, the ALU and MAC sequencers and the front end each missed in one run (worst -106.6 ps) on paths through unbuffered enables of 75 to 122 loads, and five changes without effect at the ports closed them (Marbach-BBP Implementation, section Radix-4 Datapath). A maximum fan-out in the constraints made the front end miss by up to 257.6 ps and was not taken. The next change of any unit can bring such a miss back. The layouts, which buffer every net, are the figures that count
    * - The release whole-block layout misses the slew check and is not proved equal
@@ -44,8 +46,16 @@ found by a test, a probe or by reading the design, each with its reason.
      - ``top_mac_fft`` takes 3,669 cycles per 1,024-point transform against 10 x 256 + 1,024 = 3,584 cycles of stage and reorder work. The 85 further cycles are the fill of each operation, mostly 8 cycles at each of the 9 stage boundaries
    * - Use-case 3 reference programs
      - The bank-parallel figures are measured on 64 lags (256 and 32.9 reads per output), and the staggered-context program correlates each lag over N + 7 chips, so it serves only as a read-count reference. The search itself runs over 1,024 lags in broadcast mode
-   * - The front-end proof covers one channel's store path
-     - ``make formal`` proves for one channel that every output is stored once at its index and address or flagged as lost, and the running state that the channel reports to the trigger unit. The filter's result is left free, so sample values are not proved, and the register page (``DFE_STATUS``, ``DFE_LOST``, the overrun interrupt), the next index sent to the trigger unit, a hard reset in mid-run and two channels naming one bank are not part of the proof. The tests cover these
+   * - The front-end proof covers two channels with the resampler off
+     - ``make formal`` proves for channels 0 and 1 of ``mbp_dfe``, sharing banks under the real arbitration, that every output is stored once at its index and address or flagged as lost, that no two stores enter one bank in one cycle, that the lower channel goes first, the running state, and the next and guard indices. The filter's result and the resampler are cut to free values with the resampler off, so sample values, resampler outputs, channels 2 and 3, the register page (``DFE_STATUS``, ``DFE_LOST``, the overrun interrupt) and a hard reset in mid-run are not part of the proof. The store order of four channels and the guard checks run as assertions in every top-level test, and the tests cover the rest. The trigger unit proof shows that the guard holds the interrupt, not that it releases it
+   * - The guard index can fall behind the next index after 2^47 lost outputs
+     - The specification states that the guard index is never before the next index. Index comparisons are modulo 2^48 over half the range, so once more than 2^47 outputs are lost behind one output that waits in the output FIFO (about 26 days at full rate) the guard index reads as before it. The proof leaves such traces out by a stated assumption
+   * - Resampler enable and tau0 outside reset are undefined
+     - ``DFE_RS_CTRL`` and ``DFE_RS_TAU0`` should be written while the channel is in reset, as the specification says for the other channel settings. The resampler takes them when the channel leaves reset, and the reference model stops with an error when a program changes either outside reset, so no test writes them there
+   * - The model predicts reset windows from DMA timing without backpressure
+     - The testbench needs the cycles of channel resets before the run, and the model computes them ahead of the simulation, when the AXI backpressure is not yet known. A program that waits on a DMA transfer before it releases or stops a channel would therefore get wrong reset windows and expected memory. The four-channel tests start their DMA only after the channel release, and existing tests of the same shape, such as ``top_job_chain``, carry the same limit
+   * - The resampler runs in no gate-level test
+     - ``make gls`` runs ``top_fe4_fir`` (four channels, shared banks, overruns) on the synthesized netlist, with the resampler off. The tests that run the resampler compare the buffer stores through the store log, which binds to internal names of the channel, so they do not run on the netlist. The resampler's layout and that of the whole front end are proved equal to the RTL by ``make lec``
    * - A stopped channel that is enabled does not hold the interrupt at once
      - A channel that is disabled or in reset and holds no sample is not running, so its triggers do not hold the interrupt. The guard sees an enable or a release from reset 3 cycles after it takes effect, and the first output can be stored 13 cycles after the enable write. An interrupt taken in those 3 cycles, or taken just before the host enables the channel, can therefore make a job late when a trigger is armed on one of the first outputs. ``top_trig_guard_start`` raises the interrupt in each cycle from 3 before to 7 after a controller write that starts a stopped channel, 11 times by an enable with a trigger on the first output and 11 times by a release from reset with ENABLE set and a trigger on the second output, with a handler of about 70 cycles. An interrupt that arrives in the cycle of the write or in the 3 cycles after it is taken and makes the job late by 67 to 79 cycles, and from 4 cycles after the write the guard holds it until the job has ended, in the RTL as in the model. An interrupt that arrives before the write is taken on the write or on an instruction ahead of it, so the write is made again after the handler and the job is on time. An enable or a release by the host is not tested
    * - The circular wrap point sees wraps inside a step only

@@ -6,22 +6,23 @@ instruction memory and issues vector instructions to an 8-lane ALU cluster
 and a 4-lane MAC cluster. Both clusters work on 128 KiB of banked
 single-port sample memory through a statically scheduled crossbar, so the
 retire cycle of every vector instruction follows from the program. A
-two-antenna decimating front end writes samples into the banks, eight code
+four-antenna decimating front end with fractional resamplers writes samples
+into the banks, eight code
 contexts feed the ALU cluster's short multipliers, sixteen sample-indexed
 triggers start controller jobs, and a descriptor DMA moves bank rows to and
 from system memory over AXI4. The reference flow is ASAP7 at 368.64 MHz on
 one clock.
 
 ```
-   AXI4-Lite host          AXI4 128-bit master             antennas 0, 1
+   AXI4-Lite host          AXI4 128-bit master          antennas 0 to 3
          |                          ^                            |
  +-------v--------+ register +------+---------+         +--------v-------+
  | host slave,    |<-------->| mbp_dma        |         | mbp_dfe        |
- | mailbox        |   bus    | descriptor DMA |         | FIR, counters  |
+ | mailbox        |   bus    | descriptor DMA |         | FIR, resampler |
  +-------+--------+    ^     +------+---------+         +---+--------+---+
-         | TCM load    |            | DMA        FE0, FE1   |        |
+         | TCM load    |            | DMA       FE0 to FE3  |        |
  +-------v--------+    |     +------v-----------------------v---+    |
- | mbp_ctl RV32IM |----+     | mbp_xbar  9 ports to 8 banks,    |    |
+ | mbp_ctl RV32IM |----+     | mbp_xbar 11 ports to 8 banks,    |    |
  | ITCM, DTCM     |          | bank ownership                   |    |
  +--+---------^---+          +---^------------^-------------+---+    |
     | custom  | job start,       | A, B, S    | A, B, S     |        |
@@ -60,14 +61,17 @@ list holds no known data corruption or hang.
 
 ## Later work since release 1.0
 
-The first item of later work, radix-4 and mixed-radix transforms on the MAC
-cluster, has been added after the release. It adds the BFLY4 operation and
-the paired stream mode, and it is built to change no behaviour of release
-1.0. Every test of the release passes on it. Its figures are given at the
-end of the results table. The other items of
-later work (a four-antenna front end with a fractional resampler, a
-soft-bit demapper, SECDED on the banks and a third cluster for Doppler
-search) are not built.
+Two items of later work have been added after the release. Radix-4 and
+mixed-radix transforms on the MAC cluster add the BFLY4 operation and the
+paired stream mode. The four-antenna front end adds channels 2 and 3, a
+fractional resampler in every channel, banks shared between channels, a
+group control register and the guard index of the interrupt guard. Both are
+built to change no behaviour of release 1.0 apart from what the
+specification states for the guard index, which differs only while outputs
+wait in an output FIFO. Every test of the release passes on them. Their
+figures are given at the end of the results table. The other items of
+later work (a soft-bit demapper, SECDED on the banks and a third cluster for
+Doppler search) are not built.
 
 ## Features
 
@@ -92,10 +96,15 @@ search) are not built.
   form combined as Gold codes with I and Q masks, OVSF codes for SF 4 to
   512, phase loads and phase jumps that land on a known element, 4 chips
   per context per cycle.
-- Front end: two channels of a symmetric FIR of up to 64 taps with
+- Front end: four channels of a symmetric FIR of up to 64 taps with
   decimation by 1, 2, 4 or 8, 48-bit sample counters, two-segment buffers
   written under bank ownership, and overrun detection with the first lost
-  index.
+  index. Channels may share banks, lowest channel first, and one register
+  write resets, releases, enables or disables any set of channels.
+- Fractional resampler in every channel: a cubic Lagrange interpolator in
+  Farrow form on two multipliers, ratios from 1/2 to 3/2 with 32 fraction
+  bits, ratio changes in mid-stream without loss of time, and a readable
+  time of the next output.
 - Sample memory of 8 banks with one address generator each, and a crossbar
   with the two-cycle ownership hand-over, the drain of old reads and the
   refusal of steps that would meet in one sub-block.
@@ -205,5 +214,12 @@ also holds its constraints and layout settings.
 | Synthesized netlist with BFLY4 (later work) | ten top-level tests pass, `top_mac_fft4` among them, every output known after reset | `make gls GLS_TESTS=` on commit bea01db |
 | Layout with BFLY4 (later work) | `mbp_ctl`, `mbp_alu_cluster` and `mbp_mac_cluster` on commit bea01db, `mbp_cmac` on 2393a80 and `mbp_mem` and `mbp_xbar` on c171120 (their RTL unchanged since) routed with no violation, positive setup and hold at both corners, each proved equal to its RTL | `make pnr`, `make lec` |
 | Layout of the whole block with BFLY4 (later work) | routed with no DRC, slew, capacitance or fan-out violation, setup +65.0 ps, hold +21.4 ps. Its equivalence check ended without an answer (exit 2) in two runs, after 57 and 32 minutes, so it is not proved (listed in the known issues). The same layout flow on commit 1f37636 was proved equal. A run without the repair after detailed route, on commit 90e27a6, missed setup by 8.3 ps (listed in the known issues) | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` on commit bea01db |
+| Four-channel front end (later work) | bit-exact against the model on four channels with shared banks, every output stored once at its index across wraps, overruns flagged on all four channels, filter outputs within 0.5 LSB of scipy.signal.lfilter | `make test` (`top_fe4_fir`, `top_fe4_shared`, `top_fe4_shared_decim`, `top_fe4_shared_backlog`), @CI@ |
+| Fractional resampler (later work) | SNR 82.9 dB for a -6 dBFS complex tone at 0.05 of the resampler's input rate (target 60 dB), 59.6 dB at 0.1 (reported only). Worst error 1.19 LSB against lfilter followed by the floating-point cubic at the exact tau(k) (stated bound 2.3 LSB). Ratio writes in mid-stream and a group write land on the same index in lockstep channels | `make test` (`top_fe4_resamp`, `top_fe4_step`, `top_fe4_wrap`), same run |
+| Jobs on four channels (later work) | 1,109 jobs over the four channels beside a DMA under AXI backpressure, every one due on time starts exactly 9 cycles after its sample (jitter 0). The 9 others are second jobs on a shared sample, late as the specification states. 0 commit, retire and store mismatches. An interrupt swept around triggers on a waiting channel and after a backlog, with the handler at s x `EVT_GUARD` - 10, leaves every job on time | `make test` (`top_fe4_jobs`, `top_fe4_guard`, `top_fe4_guard_backlog`), same run |
+@CIROWS@| Synthesis with four channels (later work) | default build +145.8 ps, minimal build +82.3 ps, every unit met | `make synth` on commit f72421f |
+| Synthesized netlist with four channels (later work) | `top_fe4_fir` and `top_dfe_fir` pass, every output known after reset | `make gls GLS_TESTS="top_fe4_fir top_dfe_fir"` on commit f72421f |
+| Layout with four channels (later work) | `mbp_dfe` whole (193,236 instances), `mbp_dfe_chan`, `mbp_evt` and `mbp_xbar` routed with no violation and positive setup and hold at both corners (worst setup +14.2 ps, `mbp_xbar`), each proved equal to its RTL | `make pnr`, `make lec` on commit f72421f |
+| Layout of the whole block with four channels (later work) | 508,936 instances routed with no DRC, slew, capacitance or fan-out violation, setup +6.8 ps, hold +13.4 ps. @TOPLEC@ | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` on commit f72421f |
 
 Synthesis timing moves from run to run, as listed in the known issues.
