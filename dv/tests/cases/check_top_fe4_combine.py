@@ -4,13 +4,9 @@
 # ============================================================================
 
 import argparse
-import glob
-import os
-import subprocess
 import sys
 
-HERE = os.path.dirname(os.path.abspath(__file__))
-RUN_TOP = os.path.join(HERE, "..", "..", "model", "run_top.py")
+from check_top_fe4_logs import model_options, read_stores, run_model
 
 CHANNELS = 4
 ROW_BYTES = 16
@@ -62,19 +58,6 @@ def read_image(path):
     return words
 
 
-def read_stores(prefix, channel):
-    paths = sorted(glob.glob(f"{prefix}.*chan{channel}*"))
-    if len(paths) != 1:
-        raise ValueError(f"channel {channel} has {len(paths)} store logs with prefix {prefix}")
-    samples = {}
-    with open(paths[0], encoding="ascii") as handle:
-        for line in handle:
-            fields = line.split()
-            if len(fields) == 5:
-                samples[int(fields[1], 16)] = int(fields[4], 16)
-    return samples
-
-
 def number(text):
     return int(text, 0)
 
@@ -93,11 +76,10 @@ def main():
     parser.add_argument("--shift", type=int, required=True, help="POST shift of the correlation dump")
     parser.add_argument("model", nargs=argparse.REMAINDER, help="-- then the run_top.py options, run first")
     args = parser.parse_args()
-    extra = args.model[1:] if args.model[:1] == ["--"] else args.model
-    status = subprocess.run([sys.executable, RUN_TOP] + extra, check=False).returncode if extra else 0
+    status = run_model(model_options(args.model))
 
     try:
-        stores = [read_stores(args.stores, channel) for channel in range(CHANNELS)]
+        stores = [{index: word for _, index, _, _, word in read_stores(args.stores, channel)} for channel in range(CHANNELS)]
         start = read_image(args.sysmem_in)
         final = read_image(args.sysmem_out)
     except (OSError, ValueError) as error:

@@ -8,8 +8,8 @@ import os
 import subprocess
 import sys
 
-HERE = os.path.dirname(os.path.abspath(__file__))
-RUN_TOP = os.path.join(HERE, "..", "..", "model", "run_top.py")
+from check_top_fe4_logs import RUN_TOP, model_options
+
 EXECUTE_TO_WRITEBACK = 2
 INSN_MRET = 0x30200073
 INSN_WFI = 0x10500073
@@ -60,7 +60,7 @@ def main():
     parser.add_argument("--least", type=int, default=1, help="handlers that must return to a WFI")
     parser.add_argument("model", nargs=argparse.REMAINDER, help="-- then the run_top.py options")
     args = parser.parse_args()
-    extra = args.model[1:] if args.model[:1] == ["--"] else args.model
+    extra = model_options(args.model)
 
     events_path = os.path.join(args.work, "guard.events")
     commits_path = os.path.join(args.work, "guard.commits")

@@ -4,17 +4,16 @@
 # ============================================================================
 
 import argparse
-import glob
 import json
 import math
-import os
 import struct
-import subprocess
 import sys
 from fractions import Fraction
 
 import numpy
 from scipy.signal import lfilter
+
+from check_top_fe4_logs import elf_symbols, model_options, read_stores, run_model
 
 INDEX_MASK = (1 << 48) - 1
 FRACTION_ONE = 1 << 32
@@ -46,31 +45,6 @@ class CheckError(Exception):
 # ============================================================================
 # Inputs
 # ============================================================================
-
-
-def elf_symbols(path):
-    """Symbol values and the loadable sections (address, bytes) of a 32-bit ELF file."""
-    with open(path, "rb") as handle:
-        data = handle.read()
-    if data[:4] != b"\x7fELF" or data[4] != 1 or data[5] != 1:
-        raise CheckError(f"{path}: not a 32-bit little-endian ELF file")
-    shoff, = struct.unpack_from("<I", data, 0x20)
-    shentsize, shnum = struct.unpack_from("<HH", data, 0x2E)
-    headers = [struct.unpack_from("<IIIIIIIIII", data, shoff + index * shentsize) for index in range(shnum)]
-
-    symbols = {}
-    sections = []
-    for _, kind, flags, address, offset, size, link, _, _, entsize in headers:
-        if kind == 1 and flags & 2 and size:
-            sections.append((address, data[offset:offset + size]))
-        if kind != 2:
-            continue
-        names = headers[link][4]
-        for position in range(offset, offset + size, entsize):
-            name, value = struct.unpack_from("<II", data, position)
-            end = data.index(b"\0", names + name)
-            symbols[data[names + name:end].decode()] = value
-    return symbols, sections
 
 
 def read_plan(path):
@@ -121,19 +95,6 @@ def read_antenna_log(path):
     return beats
 
 
-def read_stores(prefix, channel):
-    paths = sorted(glob.glob(f"{prefix}.*chan{channel}*"))
-    if len(paths) != 1:
-        raise CheckError(f"channel {channel}: {len(paths)} store logs with prefix {prefix}")
-    stores = []
-    with open(paths[0], encoding="ascii") as handle:
-        for line in handle:
-            fields = line.split()
-            if len(fields) == 5:
-                stores.append((int(fields[0]), int(fields[1], 16), int(fields[4], 16)))
-    return stores
-
-
 # ============================================================================
 # Runs
 # ============================================================================
@@ -172,7 +133,7 @@ class Run:
         self.filtered = filter_outputs(entry, inputs)
         self.first_index = stores[0][1] if stores else None
         self.outputs = {}
-        for _, index, word in stores:
+        for _, index, _, _, word in stores:
             k = (index - self.first_index) & INDEX_MASK
             if k in self.outputs:
                 raise CheckError(f"channel {channel} run {number}: index {index:#x} stored twice")
@@ -349,11 +310,7 @@ def main():
     args = parser.parse_args()
 
     # The model's comparisons first, so its mismatches head the log
-    status = 0
-    model = [word for word in args.model if word != "--"]
-    if model:
-        script = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model", "run_top.py")
-        status = subprocess.run([sys.executable, script] + model, check=False).returncode
+    status = run_model(model_options(args.model))
 
     try:
         plan = read_plan(args.elf)

@@ -4,52 +4,20 @@
 # ============================================================================
 
 import argparse
-import glob
-import os
-import struct
-import subprocess
 import sys
 
-HERE = os.path.dirname(os.path.abspath(__file__))
-RUN_TOP = os.path.join(HERE, "..", "..", "model", "run_top.py")
+from check_top_fe4_logs import elf_symbols, model_options, read_stores, run_model
 
 CHANNELS = 4
 EXECUTE_TO_WRITEBACK = 2
 SAMPLE_TO_JOB = 9
 
 
-def read_stores(prefix, channel):
-    paths = sorted(glob.glob(f"{prefix}.*chan{channel}*"))
-    if len(paths) != 1:
-        raise ValueError(f"channel {channel} has {len(paths)} store logs with prefix {prefix}")
-    stores = []
-    with open(paths[0], encoding="ascii") as handle:
-        for line in handle:
-            fields = line.split()
-            if len(fields) == 5:
-                stores.append((int(fields[0]), int(fields[1], 16), int(fields[2]), int(fields[3])))
-    return stores
-
-
 def symbol(path, wanted):
-    """Address of one symbol of a 32-bit little-endian ELF file."""
-    with open(path, "rb") as handle:
-        data = handle.read()
-    if data[:4] != b"\x7fELF" or data[4] != 1 or data[5] != 1:
-        raise ValueError(f"{path}: not a 32-bit little-endian ELF file")
-    shoff, = struct.unpack_from("<I", data, 0x20)
-    shentsize, shnum = struct.unpack_from("<HH", data, 0x2E)
-    headers = [struct.unpack_from("<IIIIIIIIII", data, shoff + index * shentsize) for index in range(shnum)]
-    for _, kind, _, _, offset, size, link, _, _, entsize in headers:
-        if kind != 2:
-            continue
-        names = headers[link][4]
-        for position in range(offset, offset + size, entsize):
-            name_offset, value = struct.unpack_from("<II", data, position)
-            end = data.index(b"\0", names + name_offset)
-            if data[names + name_offset : end].decode() == wanted:
-                return value
-    raise ValueError(f"{path}: no symbol {wanted}")
+    symbols, _ = elf_symbols(path)
+    if wanted not in symbols:
+        raise ValueError(f"{path}: no symbol {wanted}")
+    return symbols[wanted]
 
 
 def job_samples(path, entry):
@@ -90,7 +58,7 @@ def check_delays(logs, args):
     by_index = []
     for channel, stores in enumerate(logs):
         cycles = {}
-        for cycle, index, _, _ in stores:
+        for cycle, index, *_ in stores:
             if not low <= index <= high:
                 continue
             if index in cycles:
@@ -134,13 +102,12 @@ def main():
     parser.add_argument("--least-waits", type=int, default=1, help="trigger samples that must have waited")
     parser.add_argument("model", nargs=argparse.REMAINDER, help="-- then the run_top.py options, run first")
     args = parser.parse_args()
-    extra = args.model[1:] if args.model[:1] == ["--"] else args.model
 
     if args.delays is None and args.waits is None:
         parser.error("nothing to check: give --delays or --waits")
     if args.waits is not None and (args.commits is None or args.elf is None):
         parser.error("--waits needs --commits and --elf")
-    status = subprocess.run([sys.executable, RUN_TOP] + extra, check=False).returncode if extra else 0
+    status = run_model(model_options(args.model))
     try:
         logs = [read_stores(args.stores, channel) for channel in range(CHANNELS)]
     except (OSError, ValueError) as error:

@@ -15,13 +15,7 @@ irq_bits:       .word   0
         .text
         .globl  main
 main:
-# Overrun interrupts go to the controller
-        la      t0, overrun_handler
-        csrw    mtvec, t0
-        li      t0, 1 << 11
-        csrw    mie, t0
-        csrsi   mstatus, 8
-        SETREG  MBP_EVT_IRQ_EN_CTL, MBP_IRQ_FE0_OVR | MBP_IRQ_FE1_OVR
+        OVERRUN_INTERRUPTS MBP_IRQ_FE0_OVR | MBP_IRQ_FE1_OVR
 
 # Buffers to the front end, archives to the ALU cluster
         OWN     MBP_OWN_CLAIM, 0, 0, MBP_OWNER_FE
@@ -116,11 +110,7 @@ main:
         EXPECT  a3, MBP_IRQ_FE0_OVR | MBP_IRQ_FE1_OVR, 5
 
 # Archives out
-        OWN     MBP_OWN_TRANSFER, 2, MBP_OWNER_ALU, MBP_OWNER_DMA
-        OWN     MBP_OWN_TRANSFER, 3, MBP_OWNER_ALU, MBP_OWNER_DMA
-        DMA_RUN SAVE_LIST, 6
-        li      a0, 1
-        j       mbp_exit
+        ARCHIVE_EXIT SAVE_LIST, 6
 
 # ============================================================================
 # Segments of one channel
@@ -154,23 +144,7 @@ run_segments:
 # Copy with THR at threshold 0
         slli    t1, a5, 12
         or      t1, t1, s11
-        li      t0, 1 << 18
-        or      t1, t1, t0
-        .insn r 0x0b, 1, CFG_A0, x0, t1, x0
-        slli    t1, s8, 12
-        or      t1, t1, s9
-        li      t0, 1 << 18
-        or      t1, t1, t0
-        .insn r 0x0b, 1, CFG_S0, x0, t1, x0
-        mv      a0, s7
-        li      a1, 0
-        VALU    OP_THR, LM_ONE
-        add     s9, s9, s7
-        addi    s0, s0, 1
-        li      t0, MBP_VSEQ_RETIRED(MBP_VALU_BASE)
-.Lwait_copy:
-        lw      t1, 0(t0)
-        bltu    t1, s0, .Lwait_copy
+        ARCHIVE_COPY s7, s8, s9, s0
 
 # A late hand-back lets the next segment's outputs fill the output FIFO
         bne     a3, s10, .Lhand_back
@@ -186,39 +160,5 @@ run_segments:
         blt     a3, s5, .Lsegment
         ret
 
-# ============================================================================
-# Overrun interrupt
-# ============================================================================
-
-# The source is masked once taken, because an overrun repeats on every
-# sample until the bank comes back.
-        .balign 4
-overrun_handler:
-        addi    sp, sp, -16
-        sw      t0, 0(sp)
-        sw      t1, 4(sp)
-        sw      t2, 8(sp)
-        li      t0, MBP_EVT_IRQ_STATUS
-        lw      t1, 0(t0)
-        sw      t1, 0(t0)
-        li      t0, MBP_EVT_IRQ_EN_CTL
-        lw      t2, 0(t0)
-        not     t1, t1
-        and     t2, t2, t1
-        sw      t2, 0(t0)
-        not     t1, t1
-        la      t2, irq_bits
-        lw      t0, 0(t2)
-        or      t0, t0, t1
-        sw      t0, 0(t2)
-        la      t2, irq_count
-        lw      t0, 0(t2)
-        addi    t0, t0, 1
-        sw      t0, 0(t2)
-        lw      t0, 0(sp)
-        lw      t1, 4(sp)
-        lw      t2, 8(sp)
-        addi    sp, sp, 16
-        mret
-
+        OVERRUN_HANDLER
         DFE_LIBRARY

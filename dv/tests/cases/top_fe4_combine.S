@@ -13,9 +13,6 @@
         .equ    RESULTS,        1024
         .equ    TRIGGER,        2
 
-#define GROUP_START     (0xF | MBP_DFE_GROUP_ENABLE | MBP_DFE_GROUP_WR_ENABLE | MBP_DFE_GROUP_WR_RESET)
-#define GROUP_STOP      (0xF | MBP_DFE_GROUP_RESET | MBP_DFE_GROUP_WR_ENABLE | MBP_DFE_GROUP_WR_RESET)
-
 # Register use: s0 ALU operations pushed, s1 segment, s2 MAC operations
 # pushed.
 #
@@ -44,7 +41,7 @@ main:
         DFE_SETUP 1, 15, 0, DFE_BUFFER(2, 3, LOG2_LENGTH), 0, 0, COUNT_HI, 0xc2c2, 19
         DFE_SETUP 2, 14, 0, DFE_BUFFER(0, 1, LOG2_LENGTH), 256, 0, COUNT_HI, 0xc3c3, 19
         DFE_SETUP 3, 13, 0, DFE_BUFFER(2, 3, LOG2_LENGTH), 256, 0, COUNT_HI, 0xc4c4, 19
-        SETREG  MBP_DFE_GROUP_CTRL, GROUP_START
+        GROUP_RELEASE 0xF
 
 # The reference goes in after the release, so the system bus decides no
 # front-end cycle. The first segment takes far longer than the load.
@@ -168,15 +165,8 @@ arm_segment:
 # ============================================================================
 
 finish:
-        SETREG  MBP_DFE_GROUP_CTRL, GROUP_STOP
-        GETREG  a3, MBP_DFE_STATUS(0)
-        GETREG  a4, MBP_DFE_STATUS(1)
-        or      a3, a3, a4
-        GETREG  a4, MBP_DFE_STATUS(2)
-        or      a3, a3, a4
-        GETREG  a4, MBP_DFE_STATUS(3)
-        or      a3, a3, a4
-        EXPECT  a3, 0, 4
+        GROUP_HALT 0xF
+        EXPECT_NO_OVERRUN 4
         GETREG  a3, MBP_EVT_LATE
         EXPECT  a3, 0, 5
         OWN     MBP_OWN_TRANSFER, 5, MBP_OWNER_ALU, MBP_OWNER_DMA

@@ -118,34 +118,10 @@ start_channel:
         addi    t1, s9, RUN_OUTPUTS
 1:      lw      t2, 0(s11)
         bltu    t2, t1, 1b
-        li      t1, 6
-        csrr    t2, mcycle
-        remu    t2, t2, t1
-        li      t3, BEAT_PHASE + 6
-        sub     t2, t3, t2
-        remu    t2, t2, t1
-        slli    t2, t2, 2
-        la      t0, 2f
-        sub     t0, t0, t2
-        jr      t0
-        nop
-        nop
-        nop
-        nop
-        nop
-        nop
-2:      ret
+        BEAT_ALIGN BEAT_PHASE
+        ret
 
-# s1 cycles, one nop each
-delay:
-        slli    t1, s1, 2
-        la      t0, 3f
-        sub     t0, t0, t1
-        jr      t0
-        .rept   DELAYS
-        nop
-        .endr
-3:      ret
+        DELAY_LIBRARY DELAYS
 
 wait_job:
         wfi

@@ -43,13 +43,7 @@ pair_b:
         .text
         .globl  main
 main:
-# Overrun interrupts go to the controller
-        la      t0, overrun_handler
-        csrw    mtvec, t0
-        li      t0, 1 << 11
-        csrw    mie, t0
-        csrsi   mstatus, 8
-        SETREG  MBP_EVT_IRQ_EN_CTL, MBP_IRQ_FE0_OVR | MBP_IRQ_FE1_OVR | MBP_IRQ_FE2_OVR | MBP_IRQ_FE3_OVR
+        OVERRUN_INTERRUPTS MBP_IRQ_FE0_OVR | MBP_IRQ_FE1_OVR | MBP_IRQ_FE2_OVR | MBP_IRQ_FE3_OVR
 
 # Buffers to the front end, archives to the ALU cluster
         OWN     MBP_OWN_CLAIM, 0, 0, MBP_OWNER_FE
@@ -133,11 +127,7 @@ main:
         EXPECT  a3, MBP_IRQ_FE0_OVR | MBP_IRQ_FE1_OVR | MBP_IRQ_FE2_OVR | MBP_IRQ_FE3_OVR, 4
 
 # Archives out
-        OWN     MBP_OWN_TRANSFER, 2, MBP_OWNER_ALU, MBP_OWNER_DMA
-        OWN     MBP_OWN_TRANSFER, 3, MBP_OWNER_ALU, MBP_OWNER_DMA
-        DMA_RUN SAVE_LIST, 5
-        li      a0, 1
-        j       mbp_exit
+        ARCHIVE_EXIT SAVE_LIST, 5
 
 # ============================================================================
 # Hand-back of one bank pair
@@ -210,39 +200,5 @@ copy_segment:
         addi    s0, s0, 1
         ret
 
-# ============================================================================
-# Overrun interrupt
-# ============================================================================
-
-# The source is masked once taken, because an overrun repeats on every
-# sample until the bank comes back.
-        .balign 4
-overrun_handler:
-        addi    sp, sp, -16
-        sw      t0, 0(sp)
-        sw      t1, 4(sp)
-        sw      t2, 8(sp)
-        li      t0, MBP_EVT_IRQ_STATUS
-        lw      t1, 0(t0)
-        sw      t1, 0(t0)
-        li      t0, MBP_EVT_IRQ_EN_CTL
-        lw      t2, 0(t0)
-        not     t1, t1
-        and     t2, t2, t1
-        sw      t2, 0(t0)
-        not     t1, t1
-        la      t2, irq_bits
-        lw      t0, 0(t2)
-        or      t0, t0, t1
-        sw      t0, 0(t2)
-        la      t2, irq_count
-        lw      t0, 0(t2)
-        addi    t0, t0, 1
-        sw      t0, 0(t2)
-        lw      t0, 0(sp)
-        lw      t1, 4(sp)
-        lw      t2, 8(sp)
-        addi    sp, sp, 16
-        mret
-
+        OVERRUN_HANDLER
         DFE_LIBRARY

@@ -21,10 +21,7 @@ main:
         call    start_round
         la      s4, .Lsweep_next
         call    arm_trigger
-        call    delay
-        sw      s2, 0(s10)
-        wfi
-        j       wait_job
+        GUARD_RING
 .Lsweep_next:
         addi    s1, s1, 1
         blt     s1, s6, .Lsweep

@@ -38,10 +38,7 @@ main:
         nop
         .endr
         OWN     MBP_OWN_TRANSFER, 0, MBP_OWNER_ALU, MBP_OWNER_FE
-        call    delay
-        sw      s2, 0(s10)
-        wfi
-        j       wait_job
+        GUARD_RING
 .Lsweep_next:
         addi    s1, s1, 1
         blt     s1, s6, .Lsweep

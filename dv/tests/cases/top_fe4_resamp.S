@@ -23,9 +23,7 @@ main:
         OWN_BANKS MBP_OWN_CLAIM, 0, 7, 0, MBP_OWNER_FE
 
 # First run: tones at 0.05 and 0.1, r = 1 with a fractional tau(0), decimation 8
-        la      s0, first_runs
-        li      s1, 4
-        call    setup_runs
+        SETUP_RUNS first_runs, 4
         READ_TIME 0
         READ_TIME 2
         GROUP_RELEASE 0xF
@@ -41,15 +39,13 @@ main:
         GETREG  a3, MBP_DFE_COUNT_LO(3)
         WAIT_OUTPUTS 0, 0x1000 + FIRST_OUTPUTS
         GROUP_HALT 0xF
-        call    check_status
+        EXPECT_NO_OVERRUN 2
         READ_TIME 0
         READ_TIME 3
 
 # Second run: r just below and just above 1, r = 1/2 and r near 3/2
         GETREG  s2, MBP_DFE_COUNT_LO(0)
-        la      s0, second_runs
-        li      s1, 4
-        call    setup_runs
+        SETUP_RUNS second_runs, 4
         GETREG  a3, MBP_DFE_COUNT_LO(0)
         GETREG  a3, MBP_DFE_COUNT_LO(2)
         GETREG  a3, MBP_DFE_COUNT_HI(2)
@@ -65,45 +61,13 @@ main:
         add     t2, s2, t0
         WAIT_COUNT 0, t2
         GROUP_HALT 0xF
-        call    check_status
+        EXPECT_NO_OVERRUN 2
         GETREG  a3, MBP_DFE_COUNT_LO(2)
         GETREG  a3, MBP_DFE_COUNT_HI(2)
         GETREG  a3, MBP_DFE_COUNT_LO(3)
         GETREG  a3, MBP_DFE_COUNT_HI(3)
         li      a0, 1
         j       mbp_exit
-
-# ============================================================================
-# Helpers
-# ============================================================================
-
-# Sets up s1 runs from the table at s0
-setup_runs:
-        addi    sp, sp, -4
-        sw      ra, 0(sp)
-.Lsetup_next:
-        mv      a0, s0
-        call    setup_run
-        addi    s0, s0, PLAN_BYTES
-        addi    s1, s1, -1
-        bnez    s1, .Lsetup_next
-        lw      ra, 0(sp)
-        addi    sp, sp, 4
-        ret
-
-# No channel may overrun at these rates
-check_status:
-        li      s3, 0
-.Lstatus_next:
-        slli    t2, s3, 8
-        li      t0, MBP_DFE_STATUS(0)
-        add     t2, t2, t0
-        lw      a3, 0(t2)
-        EXPECT  a3, 0, 2
-        addi    s3, s3, 1
-        li      t0, 4
-        bne     s3, t0, .Lstatus_next
-        ret
 
         PLAN_LIBRARY
 

@@ -12,9 +12,6 @@
         .equ    COUNT_LO,       0x10
         .equ    COUNT_HI,       0x14
 
-#define GROUP_START     (0xF | MBP_DFE_GROUP_ENABLE | MBP_DFE_GROUP_WR_ENABLE | MBP_DFE_GROUP_WR_RESET)
-#define GROUP_STOP      (0xF | MBP_DFE_GROUP_RESET | MBP_DFE_GROUP_WR_ENABLE | MBP_DFE_GROUP_WR_RESET)
-
 # Preset write, release write and, in the first cycle out of reset, a read
 # (lw) or a write (sw of t6) of DFE_COUNT_LO. The release write is placed
 # from mcycle, k mod 6 + 1 cycles ahead of a beat in round k.
@@ -66,7 +63,7 @@ main:
         DFE_SETUP 1, 7, 0, DFE_BUFFER(1, 1, 11), 0, 0, 0, 0x27182, 18
         DFE_SETUP 2, 9, 0, DFE_BUFFER(0, 0, 11), 2048, 0, 0, 0x16180, 18
         DFE_SETUP 3, 12, 0, DFE_BUFFER(1, 1, 11), 2048, 0, 0, 0x14142, 18
-        SETREG  MBP_DFE_GROUP_CTRL, GROUP_START
+        GROUP_RELEASE 0xF
 
         li      s1, 2
 .Lchannel:
@@ -112,7 +109,7 @@ main:
         blt     s1, t0, .Lchannel
 
 # All four stopped, preset alike and started in one write
-        SETREG  MBP_DFE_GROUP_CTRL, GROUP_STOP
+        GROUP_HALT 0xF
         GETREG  a3, MBP_DFE_COUNT_LO(0)
         GETREG  a3, MBP_DFE_COUNT_LO(1)
         GETREG  a3, MBP_DFE_COUNT_LO(2)
@@ -128,21 +125,14 @@ main:
         addi    s1, s1, 1
         li      t0, 4
         blt     s1, t0, 1b
-        SETREG  MBP_DFE_GROUP_CTRL, GROUP_START
+        GROUP_RELEASE 0xF
         li      t2, GROUP_COUNT_LO + GROUP_OUTPUTS
         WAIT_COUNT 3, t2
-        SETREG  MBP_DFE_GROUP_CTRL, GROUP_STOP
+        GROUP_HALT 0xF
         GETREG  a3, MBP_DFE_COUNT_LO(0)
         GETREG  a4, MBP_DFE_COUNT_LO(3)
         EXPECT_REG a3, a4, 3
-        GETREG  a3, MBP_DFE_STATUS(0)
-        GETREG  a4, MBP_DFE_STATUS(1)
-        or      a3, a3, a4
-        GETREG  a4, MBP_DFE_STATUS(2)
-        or      a3, a3, a4
-        GETREG  a4, MBP_DFE_STATUS(3)
-        or      a3, a3, a4
-        EXPECT  a3, 0, 4
+        EXPECT_NO_OVERRUN 4
         GETREG  a3, MBP_XBAR_WR_COUNT(0)
         GETREG  a3, MBP_XBAR_WR_COUNT(1)
         li      a0, 1

@@ -11,9 +11,6 @@
         .equ    MARGIN,         3
         .equ    LATE_EXTRA,     6
 
-#define GROUP_START     (0xF | MBP_DFE_GROUP_ENABLE | MBP_DFE_GROUP_WR_ENABLE | MBP_DFE_GROUP_WR_RESET)
-#define GROUP_STOP      (0xF | MBP_DFE_GROUP_RESET | MBP_DFE_GROUP_WR_ENABLE | MBP_DFE_GROUP_WR_RESET)
-
 # Channels 0 and 1 share banks 0 and 1, channels 2 and 3 banks 4 and 5.
 # Each pair's segments are handed to the ALU cluster in turn while the
 # other pair keeps writing, and one hand-back of each pair comes late, so
@@ -33,7 +30,7 @@ main:
         DFE_SETUP 1, 18, 0, DFE_BUFFER(0, 1, LOG2_LENGTH), 256, 0, 0, 0x7272, 18
         DFE_SETUP 2, 48, 1, DFE_BUFFER(4, 5, 7), 256, 0, 0, 0x7373, 19
         DFE_SETUP 3, 32, 0, DFE_BUFFER(4, 5, LOG2_LENGTH), 0, 0, 0, 0x7474, 18
-        SETREG  MBP_DFE_GROUP_CTRL, GROUP_START
+        GROUP_RELEASE 0xF
         li      s0, 0
 
 # Channels 0 and 1 from segment 0, into bank 2
@@ -60,27 +57,16 @@ main:
         addi    s10, s1, LATE_SEGMENT
         call    run_segments
 
-        SETREG  MBP_DFE_GROUP_CTRL, GROUP_STOP
+        GROUP_HALT 0xF
         GETREG  a3, MBP_XBAR_WR_COUNT(0)
         GETREG  a3, MBP_XBAR_WR_COUNT(1)
         GETREG  a3, MBP_XBAR_WR_COUNT(4)
         GETREG  a3, MBP_XBAR_WR_COUNT(5)
-        GETREG  a3, MBP_DFE_STATUS(0)
-        GETREG  a4, MBP_DFE_STATUS(1)
-        or      a3, a3, a4
-        GETREG  a4, MBP_DFE_STATUS(2)
-        or      a3, a3, a4
-        GETREG  a4, MBP_DFE_STATUS(3)
-        or      a3, a3, a4
-        EXPECT  a3, 0, 2
+        EXPECT_NO_OVERRUN 2
         GETREG  a3, MBP_EVT_IRQ_STATUS
         EXPECT  a3, 0, 3
 
-        OWN     MBP_OWN_TRANSFER, 2, MBP_OWNER_ALU, MBP_OWNER_DMA
-        OWN     MBP_OWN_TRANSFER, 3, MBP_OWNER_ALU, MBP_OWNER_DMA
-        DMA_RUN ARCHIVE_LIST, 4
-        li      a0, 1
-        j       mbp_exit
+        ARCHIVE_EXIT ARCHIVE_LIST, 4
 
 # ============================================================================
 # Segments of one channel pair
@@ -92,42 +78,16 @@ main:
 # back late. The late hand-back waits until LATE_EXTRA outputs of the
 # segment after next have started.
 run_segments:
-        addi    a4, s1, 1
-        slli    a4, a4, LOG2_LENGTH
-        addi    a4, a4, MARGIN
-.Lwait_done:
-        lw      t1, 0(s2)
-        bltu    t1, a4, .Lwait_done
+        WAIT_SEGMENT 1, LOG2_LENGTH, MARGIN
         andi    a5, s1, 1
         add     a5, a5, s3
         OWN_REG MBP_OWN_TRANSFER, a5, MBP_OWNER_FE, MBP_OWNER_ALU
 
         slli    t1, a5, 12
-        li      t0, 1 << 18
-        or      t1, t1, t0
-        .insn r 0x0b, 1, CFG_A0, x0, t1, x0
-        slli    t1, s8, 12
-        or      t1, t1, s9
-        li      t0, 1 << 18
-        or      t1, t1, t0
-        .insn r 0x0b, 1, CFG_S0, x0, t1, x0
-        mv      a0, s7
-        li      a1, 0
-        VALU    OP_THR, LM_ONE
-        add     s9, s9, s7
-        addi    s0, s0, 1
-        li      t0, MBP_VSEQ_RETIRED(MBP_VALU_BASE)
-.Lwait_copy:
-        lw      t1, 0(t0)
-        bltu    t1, s0, .Lwait_copy
+        ARCHIVE_COPY s7, s8, s9, s0
 
         bne     s1, s10, .Lhand_back
-        addi    a4, s1, 2
-        slli    a4, a4, LOG2_LENGTH
-        addi    a4, a4, LATE_EXTRA
-.Lwait_late:
-        lw      t1, 0(s2)
-        bltu    t1, a4, .Lwait_late
+        WAIT_SEGMENT 2, LOG2_LENGTH, LATE_EXTRA
 .Lhand_back:
         OWN_REG MBP_OWN_TRANSFER, a5, MBP_OWNER_ALU, MBP_OWNER_FE
         addi    s1, s1, 1

@@ -11,9 +11,7 @@
         .globl  main
 main:
         OWN_BANKS MBP_OWN_CLAIM, 0, 3, 0, MBP_OWNER_FE
-        la      s0, fe4_plan
-        li      s1, 4
-        call    setup_runs
+        SETUP_RUNS fe4_plan, 4
         SETREG  MBP_DFE_GROUP_MASK, 0x7
         GETREG  a3, MBP_DFE_GROUP_MASK
         GROUP_RELEASE 0xF
@@ -61,35 +59,13 @@ main:
         GETREG  a3, MBP_DFE_COUNT_LO(3)
         READ_TIME 0
         READ_TIME 3
-        li      s3, 0
-.Lstatus:
-        slli    t2, s3, 8
-        li      t0, MBP_DFE_STATUS(0)
-        add     t2, t2, t0
-        lw      a3, 0(t2)
-        EXPECT  a3, 0, 2
-        addi    s3, s3, 1
-        li      t0, 4
-        bne     s3, t0, .Lstatus
+        EXPECT_NO_OVERRUN 2
         li      a0, 1
         j       mbp_exit
 
 # ============================================================================
 # Helpers
 # ============================================================================
-
-setup_runs:
-        addi    sp, sp, -4
-        sw      ra, 0(sp)
-.Lsetup_next:
-        mv      a0, s0
-        call    setup_run
-        addi    s0, s0, PLAN_BYTES
-        addi    s1, s1, -1
-        bnez    s1, .Lsetup_next
-        lw      ra, 0(sp)
-        addi    sp, sp, 4
-        ret
 
 # Writes step a1 of the entry at a0 to DFE_GROUP_STEP
 group_step:

@@ -12,14 +12,7 @@
         .globl  main
 main:
         OWN_BANKS MBP_OWN_CLAIM, 0, 3, 0, MBP_OWNER_FE
-        la      s0, fe4_plan
-        li      s1, 4
-.Lsetup_next:
-        mv      a0, s0
-        call    setup_run
-        addi    s0, s0, PLAN_BYTES
-        addi    s1, s1, -1
-        bnez    s1, .Lsetup_next
+        SETUP_RUNS fe4_plan, 4
 
 # Trigger 2 is armed while channel 3 is still in reset on its preset
         li      a2, 2
@@ -96,16 +89,7 @@ job_end:
         GETREG  a5, MBP_DFE_COUNT_HI(2)
         GETREG  a5, MBP_EVT_MISSED
         GETREG  a5, MBP_EVT_LATE
-        li      s3, 0
-.Lstatus:
-        slli    t2, s3, 8
-        li      t0, MBP_DFE_STATUS(0)
-        add     t2, t2, t0
-        lw      a3, 0(t2)
-        EXPECT  a3, 0, 2
-        addi    s3, s3, 1
-        li      t0, 4
-        bne     s3, t0, .Lstatus
+        EXPECT_NO_OVERRUN 2
         li      a0, 1
         j       mbp_exit
 
