@@ -1420,7 +1420,9 @@ the block with BFLY4. It has 508,936 instances and 152 macros, and it
 passes every check of ``make pnr``, with setup +6.8 ps at the slow corner,
 hold +13.4 ps at the fast corner, no pin over the slew, capacitance or
 fan-out limit, no router DRC violation and no unrouted net.
-@TOP_LEC@
+``make lec PNR_UNIT=mbp_top LEC_WALL=5400`` proved the routed netlist
+equal to the RTL (exit 0) after about 34 minutes, with the
+macros compared at their pins.
 
 The synthesized netlist of the default build ran ``top_fe4_fir``, added to
 the gate-level list, and ``top_dfe_fir`` with ``make gls``. Both pass, with

@@ -13,6 +13,7 @@ module m005_miter
     input logic          [NUM_CHANNELS-1:0] stored_i,
     input sample_index_t [NUM_CHANNELS-1:0] sample_index_i,
     input sample_index_t [NUM_CHANNELS-1:0] next_index_i,
+    input sample_index_t [NUM_CHANNELS-1:0] guard_index_i,
     input logic          [NUM_CHANNELS-1:0] running_i,
 
     input sample_index_t [NUM_TRIGGERS-1:0]                trig_index_i,
@@ -62,6 +63,7 @@ module m005_miter
       .stored_i      (stored_i),
       .sample_index_i(sample_index_i),
       .next_index_i  (next_index_i),
+      .guard_index_i (guard_index_i),
       .running_i     (running_i),
       .trig_index_i  (trig_index_i),
       .trig_channel_i(trig_channel_i),
@@ -95,6 +97,7 @@ module m005_miter
       .stored_i      (stored_i),
       .sample_index_i(sample_index_i),
       .next_index_i  (next_index_i),
+      .guard_index_i (guard_index_i),
       .running_i     (running_i),
       .trig_index_i  (trig_index_i),
       .trig_channel_i(trig_channel_i),

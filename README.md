@@ -220,6 +220,6 @@ also holds its constraints and layout settings.
 @CIROWS@| Synthesis with four channels (later work) | default build +145.8 ps, minimal build +82.3 ps, every unit met | `make synth` on commit f72421f |
 | Synthesized netlist with four channels (later work) | `top_fe4_fir` and `top_dfe_fir` pass, every output known after reset | `make gls GLS_TESTS="top_fe4_fir top_dfe_fir"` on commit f72421f |
 | Layout with four channels (later work) | `mbp_dfe` whole (193,236 instances), `mbp_dfe_chan`, `mbp_evt` and `mbp_xbar` routed with no violation and positive setup and hold at both corners (worst setup +14.2 ps, `mbp_xbar`), each proved equal to its RTL | `make pnr`, `make lec` on commit f72421f |
-| Layout of the whole block with four channels (later work) | 508,936 instances routed with no DRC, slew, capacitance or fan-out violation, setup +6.8 ps, hold +13.4 ps. @TOPLEC@ | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` on commit f72421f |
+| Layout of the whole block with four channels (later work) | 508,936 instances routed with no DRC, slew, capacitance or fan-out violation, setup +6.8 ps, hold +13.4 ps. Proved equal to its RTL (exit 0) | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` on commit f72421f |
 
 Synthesis timing moves from run to run, as listed in the known issues.
