@@ -214,10 +214,15 @@ also holds its constraints and layout settings.
 | Synthesized netlist with BFLY4 (later work) | ten top-level tests pass, `top_mac_fft4` among them, every output known after reset | `make gls GLS_TESTS=` on commit bea01db |
 | Layout with BFLY4 (later work) | `mbp_ctl`, `mbp_alu_cluster` and `mbp_mac_cluster` on commit bea01db, `mbp_cmac` on 2393a80 and `mbp_mem` and `mbp_xbar` on c171120 (their RTL unchanged since) routed with no violation, positive setup and hold at both corners, each proved equal to its RTL | `make pnr`, `make lec` |
 | Layout of the whole block with BFLY4 (later work) | routed with no DRC, slew, capacitance or fan-out violation, setup +65.0 ps, hold +21.4 ps. Its equivalence check ended without an answer (exit 2) in two runs, after 57 and 32 minutes, so it is not proved (listed in the known issues). The same layout flow on commit 1f37636 was proved equal. A run without the repair after detailed route, on commit 90e27a6, missed setup by 8.3 ps (listed in the known issues) | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` on commit bea01db |
-| Four-channel front end (later work) | bit-exact against the model on four channels with shared banks, every output stored once at its index across wraps, overruns flagged on all four channels, filter outputs within 0.5 LSB of scipy.signal.lfilter | `make test` (`top_fe4_fir`, `top_fe4_shared`, `top_fe4_shared_decim`, `top_fe4_shared_backlog`), @CI@ |
+| Four-channel front end (later work) | bit-exact against the model on four channels with shared banks, every output stored once at its index across wraps, overruns flagged on all four channels, filter outputs within 0.5 LSB of scipy.signal.lfilter | `make test` (`top_fe4_fir`, `top_fe4_shared`, `top_fe4_shared_decim`, `top_fe4_shared_backlog`), run of `.ci/run` on a clean clone of commit f7d1937 |
 | Fractional resampler (later work) | SNR 82.9 dB for a -6 dBFS complex tone at 0.05 of the resampler's input rate (target 60 dB), 59.6 dB at 0.1 (reported only). Worst error 1.19 LSB against lfilter followed by the floating-point cubic at the exact tau(k) (stated bound 2.3 LSB). Ratio writes in mid-stream and a group write land on the same index in lockstep channels | `make test` (`top_fe4_resamp`, `top_fe4_step`, `top_fe4_wrap`), same run |
 | Jobs on four channels (later work) | 1,109 jobs over the four channels beside a DMA under AXI backpressure, every one due on time starts exactly 9 cycles after its sample (jitter 0). The 9 others are second jobs on a shared sample, late as the specification states. 0 commit, retire and store mismatches. An interrupt swept around triggers on a waiting channel and after a backlog, with the handler at s x `EVT_GUARD` - 10, leaves every job on time | `make test` (`top_fe4_jobs`, `top_fe4_guard`, `top_fe4_guard_backlog`), same run |
-@CIROWS@| Synthesis with four channels (later work) | default build +145.8 ps, minimal build +82.3 ps, every unit met | `make synth` on commit f72421f |
+| Tests with four channels (later work) | 302 runs pass (157 of them from random registers), none fail, and the model's 154 self-tests pass | `make test`, same run |
+| Mutants with four channels (later work) | 62 rows: 55 killed, 6 proved equivalent, 1 waived. 17 rows drawn on the lines that the four-channel front end added or changed: 16 killed, 1 waived with its reason (M050, a delay-line clear value that no output reads) | `make mutants`, same run |
+| Coverage with four channels (later work) | 99.8% of lines, 99.5% of branches (target 90%), 77 of 77 cover points hit | `make coverage`, same run |
+| Formal proofs with four channels (later work) | all 8 tasks pass, two front-end channels sharing banks and the guard of the trigger unit among them, unbounded | `make formal`, same run |
+| Full CI run with four channels (later work) | 28.5 minutes with every stage passed | `.ci/run`, same run |
+| Synthesis with four channels (later work) | default build +145.8 ps, minimal build +82.3 ps, every unit met | `make synth` on commit f72421f |
 | Synthesized netlist with four channels (later work) | `top_fe4_fir` and `top_dfe_fir` pass, every output known after reset | `make gls GLS_TESTS="top_fe4_fir top_dfe_fir"` on commit f72421f |
 | Layout with four channels (later work) | `mbp_dfe` whole (193,236 instances), `mbp_dfe_chan`, `mbp_evt` and `mbp_xbar` routed with no violation and positive setup and hold at both corners (worst setup +14.2 ps, `mbp_xbar`), each proved equal to its RTL | `make pnr`, `make lec` on commit f72421f |
 | Layout of the whole block with four channels (later work) | 508,936 instances routed with no DRC, slew, capacitance or fan-out violation, setup +6.8 ps, hold +13.4 ps. Proved equal to its RTL (exit 0) | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` on commit f72421f |
