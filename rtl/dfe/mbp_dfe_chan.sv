@@ -359,7 +359,7 @@ module mbp_dfe_chan
     end
   end
 
-  assign overrun_o    = (out_lost_q && !clear) || in_lost;
+  assign overrun_o = (out_lost_q && !clear) || in_lost;
   // A lost beat is charged to the next output that the filter completes, or,
   // with the resampler on, to the first output that starts after its cycle
   assign lost_index_o = out_lost_q ? out_lost_index_q
@@ -369,7 +369,9 @@ module mbp_dfe_chan
   // ==========================================================================
   // Resampler time
   // ==========================================================================
-  assign time_int_o  = cfg_i.rs_enable ? rs_time_int : '0;
-  assign time_frac_o = cfg_i.rs_enable ? rs_time_frac : cfg_i.rs_tau0;
+
+  // The resampler itself reads 0 and tau0 while it is off or in reset
+  assign time_int_o = rs_time_int;
+  assign time_frac_o = rs_time_frac;
 
 endmodule
