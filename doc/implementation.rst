@@ -1424,6 +1424,14 @@ fan-out limit, no router DRC violation and no unrouted net.
 equal to the RTL (exit 0) after about 34 minutes, with the
 macros compared at their pins.
 
+Commit ``9f97292`` later took the channel's resampler time straight from
+the resampler, removing a second select that repeated the resampler's own.
+On that RTL ``make synth`` gives +136.6 ps with no failing endpoint
+(``mbp_dfe`` +140.5 ps), and ``mbp_dfe_chan`` was laid out again (46,171
+instances, setup +48.0 ps, hold +15.6 ps, no violation) and proved equal
+to its RTL by ``make lec``. The minimal build, the whole front end and the
+whole block were not laid out again on that commit.
+
 The synthesized netlist of the default build ran ``top_fe4_fir``, added to
 the gate-level list, and ``top_dfe_fir`` with ``make gls``. Both pass, with
 the memory images equal to the model's and every output known after reset.

@@ -218,13 +218,13 @@ also holds its constraints and layout settings.
 | Fractional resampler (later work) | SNR 82.9 dB for a -6 dBFS complex tone at 0.05 of the resampler's input rate (target 60 dB), 59.6 dB at 0.1 (reported only). Worst error 1.19 LSB against lfilter followed by the floating-point cubic at the exact tau(k) (stated bound 2.3 LSB). Ratio writes in mid-stream and a group write land on the same index in lockstep channels | `make test` (`top_fe4_resamp`, `top_fe4_step`, `top_fe4_wrap`), same run |
 | Jobs on four channels (later work) | 1,109 jobs over the four channels beside a DMA under AXI backpressure, every one due on time starts exactly 9 cycles after its sample (jitter 0). The 9 others are second jobs on a shared sample, late as the specification states. 0 commit, retire and store mismatches. An interrupt swept around triggers on a waiting channel and after a backlog, with the handler at s x `EVT_GUARD` - 10, leaves every job on time | `make test` (`top_fe4_jobs`, `top_fe4_guard`, `top_fe4_guard_backlog`), same run |
 | Tests with four channels (later work) | 302 runs pass (157 of them from random registers), none fail, and the model's 154 self-tests pass | `make test`, same run |
-| Mutants with four channels (later work) | 62 rows: 55 killed, 6 proved equivalent, 1 waived. 17 rows drawn on the lines that the four-channel front end added or changed: 16 killed, 1 waived with its reason (M050, a delay-line clear value that no output reads) | `make mutants`, same run |
+| Mutants with four channels (later work) | 62 rows: 55 killed, 6 proved equivalent, 1 waived. 17 rows drawn on the lines that the four-channel front end added or changed: 16 killed, 1 waived with its reason (M050, a delay-line clear value that no output reads). After that run M063, one of the killed rows, left the table because commit 9f97292 removed its line, a select that repeated the resampler's own | `make mutants`, same run |
 | Coverage with four channels (later work) | 99.8% of lines, 99.5% of branches (target 90%), 77 of 77 cover points hit | `make coverage`, same run |
 | Formal proofs with four channels (later work) | all 8 tasks pass, two front-end channels sharing banks and the guard of the trigger unit among them, unbounded | `make formal`, same run |
 | Full CI run with four channels (later work) | 28.5 minutes with every stage passed | `.ci/run`, same run |
-| Synthesis with four channels (later work) | default build +145.8 ps, minimal build +82.3 ps, every unit met | `make synth` on commit f72421f |
+| Synthesis with four channels (later work) | default build +145.8 ps, minimal build +82.3 ps, every unit met on commit f72421f. Default build +136.6 ps on commit 9f97292, the final RTL | `make synth` |
 | Synthesized netlist with four channels (later work) | `top_fe4_fir` and `top_dfe_fir` pass, every output known after reset | `make gls GLS_TESTS="top_fe4_fir top_dfe_fir"` on commit f72421f |
-| Layout with four channels (later work) | `mbp_dfe` whole (193,236 instances), `mbp_dfe_chan`, `mbp_evt` and `mbp_xbar` routed with no violation and positive setup and hold at both corners (worst setup +14.2 ps, `mbp_xbar`), each proved equal to its RTL | `make pnr`, `make lec` on commit f72421f |
+| Layout with four channels (later work) | `mbp_dfe` whole (193,236 instances), `mbp_dfe_chan`, `mbp_evt` and `mbp_xbar` routed with no violation and positive setup and hold at both corners (worst setup +14.2 ps, `mbp_xbar`), each proved equal to its RTL. `mbp_dfe_chan` laid out again on commit 9f97292, the final RTL, and proved equal (setup +48.0 ps, hold +15.6 ps) | `make pnr`, `make lec` on commit f72421f |
 | Layout of the whole block with four channels (later work) | 508,936 instances routed with no DRC, slew, capacitance or fan-out violation, setup +6.8 ps, hold +13.4 ps. Proved equal to its RTL (exit 0) | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` on commit f72421f |
 
 Synthesis timing moves from run to run, as listed in the known issues.
