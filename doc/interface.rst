@@ -1292,7 +1292,9 @@ MAC operations
 
 The MAC operations are listed below. The product shift sh of CMAC and MAG2
 is operand bits 2:0 and must be 0 to 4. The modifier field holds CONJ in bit 0, which
-conjugates B, and CLR in bit 1. Bits 4:2 must be 0.
+conjugates B, and CLR in bit 1. Bits 4:2 must be 0. Operation number 7 is
+not used. DEMAP takes its constellation and weight source from the operand
+word (section `Soft-bit demapper`_), and CONJ and CLR have no effect on it.
 
 .. list-table::
    :header-rows: 1
@@ -1322,6 +1324,9 @@ conjugates B, and CLR in bit 1. Bits 4:2 must be 0.
    * - 6
      - BFLY4
      - Butterfly n of one radix-4 decimation-in-time stage: S[4n] to S[4n+3] from two elements each of paired A and B streams (section `Radix-4 butterflies`_)
+   * - 8
+     - DEMAP
+     - Soft bits of the symbols A[n] as signed 8-bit LLRs, packed four to an S word (section `Soft-bit demapper`_)
 
 Configuration registers
 -----------------------
@@ -1354,6 +1359,12 @@ illegal.
    * - 8
      - ``CTXBASE``
      - ALU only. Bits 2:0 context base
+   * - 9
+     - ``DEMAP_SCALE``
+     - MAC only. Bits 14:0 amplitude a of the demapper's constellation (1 to 32767), bits 20:16 LLR shift sh (0 to 31)
+   * - 10
+     - ``DEMAP_WEIGHT``
+     - MAC only. Bits 15:0 constant weight of the demapper, two's complement
 
 Every configuration register is 0 after a core reset.
 
@@ -1364,9 +1375,11 @@ The controller checks every vector instruction in execute. Any of the
 following is an illegal-instruction trap:
 
 * funct3 other than 000 and 001, or a nonzero rd or rs2 field of a
-  configuration write, or a configuration index not listed;
-* an operation number that the cluster does not have, or ``MAC_BFLY`` or
-  ``MAC_BFLY4`` in a build without the butterfly;
+  configuration write, or a configuration index not listed for the cluster
+  (0 to 8 for the ALU cluster, 0 to 6, 9 and 10 for the MAC cluster);
+* an operation number that the cluster does not have (the MAC cluster has
+  0 to 6 and 8), or ``MAC_BFLY`` or ``MAC_BFLY4`` in a build without the
+  butterfly. ``MAC_DEMAP`` is part of every build with the MAC cluster;
 * for an operation, a length L outside 2 to 4096 (the full 32-bit rs1 value
   is compared);
 * an ALU load mode not listed for the operation, a code source other than
@@ -1462,7 +1475,9 @@ for BITREV. BCAST allows 1. The rate is the largest of 4, 2, 1, 1/2, 1/4,
 
 * every stream of the operation allows it (A, B and S of element
   operations, and only the read streams of CORR, CMAC, MAG2 and SEARCH,
-  whose S stream is paced by the dump rule below);
+  whose S stream is paced by the dump rule below, and of DEMAP, whose S
+  stream is paced by its byte packing);
+* for DEMAP at 64QAM, the rate is at most 2;
 * for CORR with a dump period P > 0 in ONE or TWO mode, the elements per
   step divide P, and rate x R / P <= c, where R is 8 in ONE mode and 16 in
   TWO mode and c is the rate the S stream allows;
@@ -1564,12 +1579,15 @@ head starts in the first cycle s that meets all of the following rules:
 #. the S port has no store of an earlier operation presented at or after
    the operation's first store cycle;
 #. the operation's retire cycle is not earlier than the retire cycle of any
-   earlier BFLY4 of the cluster that has not retired.
+   earlier BFLY4 or DEMAP of the cluster that has not retired.
 
-Rule 5 keeps retires in program order behind a BFLY4, whose results come
-two cycles later than those of the other MAC operations. An operation held
-by it starts in the first cycle in which its own retire cycle is at or
-after the BFLY4's. A BFLY4 followed by a BFLY4 needs no gap, because the
+Rule 5 keeps retires in program order behind a BFLY4 or a DEMAP, whose
+results come later than those of the other MAC operations, so a poll of
+``VSEQ_RETIRED`` that counts a younger operation also sees every result of
+the BFLY4 or DEMAP in its bank. An operation held by it starts in the first
+cycle in which its own retire cycle is at or after the BFLY4's or
+DEMAP's. Retires of other operations need not be in program order: an
+operation without stores may retire before an earlier one that stores. A BFLY4 followed by a BFLY4 needs no gap, because the
 first step of a BFLY4 forms no butterfly. Every rule uses each operation's
 own cycles from the pipeline tables below.
 
@@ -1666,6 +1684,34 @@ its cycles for an operation of L butterflies.
 The BFLY4 depth is therefore 10 cycles from read step n to the store of
 butterfly n, against 8 cycles from a read step to its results for the other
 MAC operations.
+
+DEMAP has its own depth. After the real products and their sums, its lanes
+form the per-bit terms, shift, round and saturate them, and the store path
+packs the LLR bytes into words. The table below gives its cycles for an
+operation of G steps, with B(g) = Q x (symbols of steps 0 to g-1) bytes
+before step g (section `Soft-bit demapper`_).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - Cycle
+   * - Read step g presented at the A port, and at B when it supplies the weight
+     - s + 1 + g k
+   * - Read data of step g at the port
+     - s + 4 + g k
+   * - S step of the words floor(B(g) / 4) to floor(B(g+1) / 4) - 1, and for the last step also the padded last word, presented at the S port; no S step when there is no word
+     - s + 12 + g k
+   * - Retire (last word enters its bank)
+     - s + 13 + (G-1) k
+
+The DEMAP depth is therefore 11 cycles from read step g to the store of
+the words it completes. The last step always completes a word, so the
+last S step is presented in s + 12 + (G-1) k. For the start rules of
+`Queue and start`_, a DEMAP counts its S bank and the S port as in use in
+cycle s + 12 + g k of every step g, also of a step that completes no word,
+and its first store cycle is s + 12.
 
 A SEARCH retires in the cycle of its last running maximum update and
 pushes its maximum and index into the result FIFO in that cycle. Every other
@@ -1846,6 +1892,104 @@ pipeline fill. A 1024-point transform therefore takes 5 x 256 stage cycles
 and 1024 reorder cycles. With CONJ set on every BFLY4 and BFLY, the same
 sequence gives the inverse transform, scaled by 1/N like the forward one.
 
+Soft-bit demapper
+-----------------
+
+DEMAP turns L equalized symbols x(n) = A[n] into log-likelihood ratios
+(LLRs) of their bits and writes them to the S stream as signed 8-bit
+values. The operand word selects
+
+* in bits 1:0 the constellation: BPSK 0, QPSK 1, 16QAM 2 and 64QAM 3, with
+  Q = 1, 2, 4 and 6 bits per symbol and the bit mappings of 3GPP TS 38.211,
+  section 5.1;
+* in bit 2 the weight source: 0 takes the weight w(n) from the I part of
+  B[n], 1 takes the constant weight of ``DEMAP_WEIGHT`` for every symbol,
+  and B is then not read.
+
+Other operand bits are ignored. The constellation is the standard's, with
+its normalising factor (1/sqrt(2), 1/sqrt(10) or 1/sqrt(42)) replaced by
+the amplitude a of ``DEMAP_SCALE``, so every level of a part is an odd
+multiple of a: BPSK has the points (a, a) for bit 0 and (-a, -a) for bit
+1, QPSK the levels plus and minus a, 16QAM plus and minus a and 3a, and
+64QAM plus and minus a, 3a, 5a and 7a. Bit j of symbol n is bit b(Qn + j)
+of the standard.
+
+For bit j, D0 and D1 are the smallest squared distances abs(x - p)^2 from
+x to the points p whose bit j is 0 and 1. The LLR is the max-log value
+
+   V = w' (D1 - D0) / (4a),
+
+scaled and saturated as LLR = sat127(rnd(V / 2^sh)). w' is the weight, or 0
+when the weight is negative. sh is the shift of ``DEMAP_SCALE``, rnd is
+convergent rounding (round half to even) and sat127 clips to -127 to 127,
+so -128 never occurs. V is an exact integer, because D1 - D0 is a multiple
+of 4a, and it is positive when the nearest point has bit j = 0. Nothing is
+rounded before the single rounding of the shift.
+
+V is w' T with the integer term T of each bit below, where I = x.I and
+Q = x.Q are the parts of the symbol as signed 16-bit values, abs(v) is exact
+(abs(-32768) = 32768) and sgn(v) is -1 for v < 0 and +1 otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Constellation
+     - Terms T of bits j = 0 to Q-1
+   * - BPSK
+     - T0 = I + Q
+   * - QPSK
+     - T0 = I, T1 = Q
+   * - 16QAM
+     - T0 = g(I), T1 = g(Q), T2 = 2a - abs(I), T3 = 2a - abs(Q)
+   * - 64QAM
+     - T0 = sgn(I) f(abs(I)), T1 = sgn(Q) f(abs(Q)), T2 = h(abs(I)), T3 = h(abs(Q)), T4 = k(abs(I)), T5 = k(abs(Q))
+
+with, for y = abs(v),
+
+* g(v) = v for y <= 2a, and 2v - 2a sgn(v) for y > 2a;
+* f(y) = y for y <= 2a, 2y - 2a for 2a < y <= 4a, 3y - 6a for 4a < y <= 6a,
+  and 4y - 12a for y > 6a;
+* h(y) = 6a - 2y for y <= 2a, 4a - y for 2a < y <= 6a, and 10a - 2y for
+  y > 6a;
+* k(y) = y - 2a for y <= 4a, and 6a - y for y > 4a.
+
+At a breakpoint 2a, 4a or 6a both pieces give the same value. Every term
+is c1 v + c2 a with abs(c1) <= 4 and abs(c2) <= 12, so V is formed from the
+three products w' I, w' Q and w' a. abs(T) is at most 196,602 and abs(V)
+below 2^33, so V fits 34 bits.
+
+The LLRs form a byte stream: LLR j of symbol n is byte nQ + j, and byte k
+is bits 8(k mod 4) + 7 to 8(k mod 4) of S word floor(k / 4). The S stream
+counts words: W = ceil(LQ / 4) words are written, element m of the S
+stream is word m, and the bytes of the last word after byte LQ - 1 are
+zero. The S stream wraps as any stream does, so a program keeps the W words
+within their buffer; one 64QAM operation in one bank without a wrap onto
+its own words is at most 2,730 symbols.
+
+DEMAP issues steps of e symbols by the rule of `Element rate`_ over the
+streams it reads, A and, when it supplies the weight, B, and e is at most 2
+at 64QAM. With unit-stride reads a step of 4 symbols gives 1, 2 and 4 words
+for BPSK, QPSK and 16QAM, and a step of 2 64QAM symbols gives 3 words.
+Steps whose bytes do not fill a word, at lower rates or at BPSK and QPSK
+with an odd count, leave their bytes to the next step. A step never gives
+more than 4 words, the S port's limit.
+
+The configuration errors of a DEMAP are listed below. Each one faults the
+cluster at the start with cause CONFIG:
+
+* an amplitude a of 0 in ``DEMAP_SCALE``, its value after a core reset;
+* an S stream that is not LINEAR or CIRC with stride 1;
+* a PAIRED A stream, or a PAIRED B stream when B supplies the weight;
+* the configuration errors of every operation: a descriptor that breaks its
+  rules, two of its streams on one bank (A, S and, when it supplies the
+  weight, B), and a dump period above 4096.
+
+A B stream that does not supply the weight is neither read nor checked, so
+a DEMAP with a constant weight runs while B is still PAIRED from a
+transform. DEMAP updates no accumulator and pushes nothing into the result
+FIFO.
+
 Result FIFO
 -----------
 
@@ -1890,7 +2034,10 @@ operation's start cycle, which is then F. A fault works as follows:
 
 A BFLY4 follows these rules with its own cycles. A fault in F stores none
 of its butterflies whose results would be presented after F, and the BFLY4
-retires only when s + L + 11 is at or before F+1. An operation held at
+retires only when s + L + 11 is at or before F+1. A DEMAP likewise stores
+none of its words that would be presented after F, drops the bytes of a
+word not yet complete, and retires only when s + 13 + (G-1) k is at or
+before F+1. An operation held at
 start by rule 5 of `Queue and start`_ has not started, so a fault empties it
 with the queue.
 
@@ -1915,6 +2062,11 @@ and has no effect on operations other than CORR. A dump period above 4096,
 or P = 0 with BCAST, is a configuration error. Context chips are taken in
 the step's presentation cycle, chip i for element i and chip 0 in BCAST.
 Two retires in one cycle are reported store side first.
+
+A DEMAP step of e symbols carries e elements at A, and at B when B
+supplies the weight, in lanes 0 to e-1. Its S step carries its c words in
+``wdata[0]`` to ``wdata[c-1]`` in stream order, c from 1 to 4, and the
+S stream is opened by the operation's first S step.
 
 A BFLY4 step always carries 2 elements at A and B, because L is even. The
 S step of butterfly n carries its 4 results in ``wdata[0]`` to ``wdata[3]``
