@@ -13,7 +13,7 @@ import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
-from mbp_model import cmac, dfe, evt, iss, xbar  # noqa: E402
+from mbp_model import cmac, demap, dfe, evt, iss, xbar  # noqa: E402
 from mbp_model.cgen import CgenRegisters, CodeGenerator, ModelOrderError  # noqa: E402
 from mbp_model.ctl_timing import Commit, Controller, ModelError  # noqa: E402
 from mbp_model.dma import AxiLog, Dma, DmaModelError, SystemMemory, read_rows, ROW_BYTES  # noqa: E402
@@ -203,6 +203,7 @@ class TopModel:
         self.codegen = CodeGenerator()
         self.alu = AluCluster(self.ownership, self.banks, codegen=self.codegen)
         self.mac = MacCluster(self.ownership, self.banks, self.raise_event)
+        self.earlier_macs = []
         self.join_clusters()
 
         self.dma = Dma(
@@ -329,6 +330,7 @@ class TopModel:
 
         self.codegen = CodeGenerator()
         self.alu = AluCluster(self.ownership, self.banks, codegen=self.codegen)
+        self.earlier_macs.append(self.mac)
         self.mac = MacCluster(self.ownership, self.banks, self.raise_event)
         self.join_clusters()
         self.registers.attach(4, VseqRegisters(self.alu))
@@ -1006,7 +1008,39 @@ def busy_window_counts(model):
                 counts[f"busy_window_{name}_retire_next"] = counts.get(f"busy_window_{name}_retire_next", 0) + 1
             if name == "mac" and any(item.op == cmac.OP_BFLY4 for item in faulting):
                 counts[f"busy_window_mac_bfly4_{kind}"] = counts.get(f"busy_window_mac_bfly4_{kind}", 0) + 1
+            if name == "mac" and any(item.op == cmac.OP_DEMAP for item in faulting):
+                counts[f"busy_window_mac_demap_{kind}"] = counts.get(f"busy_window_mac_demap_{kind}", 0) + 1
     return counts
+
+
+def demap_counts(model):
+    """DEMAP cases over every core reset segment, and whether the run holds a DEMAP at all."""
+    names = ["demap_" + name for name in demap.CONST_NAMES.values()]
+    names += ["demap_weight_b", "demap_weight_const", "demap_rate_4", "demap_rate_2", "demap_rate_1", "demap_empty_steps",
+              "demap_config", "demap_held", "demap_held_dropped", "demap_cut", "demap_cut_retired"]
+    counts = dict.fromkeys(names, 0)
+    seen = False
+    for cluster in model.earlier_macs + [model.mac]:
+        for item in cluster.operations:
+            if item.is_config:
+                continue
+            if item.held_behind == cmac.OP_DEMAP:
+                counts["demap_held" if item.dropped_at is None else "demap_held_dropped"] += 1
+            if item.op != cmac.OP_DEMAP:
+                continue
+            seen = True
+            if item.dropped_at is not None or item.start is None:
+                continue
+            if item.config_error:
+                counts["demap_config"] += 1
+                continue
+            counts["demap_" + demap.CONST_NAMES[demap.constellation(item.operand)]] += 1
+            counts["demap_weight_b" if "B" in item.streams else "demap_weight_const"] += 1
+            counts[f"demap_rate_{item.per_step}"] += 1
+            counts["demap_empty_steps"] += len(item.store_slots) - len(item.stores)
+            if item.cut is not None and item.retire > item.cut:
+                counts["demap_cut_retired" if item.retire == item.cut + 1 else "demap_cut"] += 1
+    return counts, seen
 
 
 START_IRQ_WINDOW = range(-4, 9)
@@ -1091,6 +1125,8 @@ def check_expectations(model, expectations, limits=()):
     }
     counts.update(handover_counts(model))
     counts.update(busy_window_counts(model))
+    demap_cases, demap_seen = demap_counts(model)
+    counts.update(demap_cases)
     stored = {}
     stored_cycles = set()
     for channel in model.front_end.channels:
@@ -1152,7 +1188,9 @@ def check_expectations(model, expectations, limits=()):
         if value is None or value > int(most or 0):
             print(f"run_top: expected at most {most or 0} of {name}, the run has {value}")
             status = 1
-    print("cases: " + ", ".join(f"{name} {value}" for name, value in counts.items()))
+    # A run without a DEMAP prints no DEMAP cases, so its line stays as before
+    shown = {name: value for name, value in counts.items() if demap_seen or name not in demap_cases}
+    print("cases: " + ", ".join(f"{name} {value}" for name, value in shown.items()))
     return status
 
 

@@ -106,10 +106,10 @@ VCLASS_CFG = 1
 VLEN_MIN = 2
 VLEN_MAX = 4096
 ALU_OPS = {0: "CORR", 1: "DESCR", 2: "ADD", 3: "SUB", 4: "MAX", 5: "MIN", 6: "THR"}
-MAC_OPS = {0: "CMAC", 1: "CMUL", 2: "MAG2", 3: "SEARCH", 4: "BFLY", 5: "COPY", 6: "BFLY4"}
+MAC_OPS = {0: "CMAC", 1: "CMUL", 2: "MAG2", 3: "SEARCH", 4: "BFLY", 5: "COPY", 6: "BFLY4", 8: "DEMAP"}
 BUTTERFLY_OPS = {"BFLY", "BFLY4"}
-ALU_CFG_COUNT = 9
-MAC_CFG_COUNT = 7
+ALU_CFG_INDICES = frozenset(range(9))
+MAC_CFG_INDICES = frozenset((0, 1, 2, 3, 4, 5, 6, 9, 10))
 LOAD_ONE, LOAD_TWO, LOAD_OPND, LOAD_BCAST = 0, 1, 2, 3
 CSRC_INSTR = 0
 ALU_LOAD_MODES = {
@@ -668,8 +668,8 @@ class Hart:
         if not present:
             return False
         if decoded.funct3 == VCLASS_CFG:
-            count = ALU_CFG_COUNT if cluster == ALU else MAC_CFG_COUNT
-            return mods == 0 and decoded.rs2 == 0 and decoded.funct7 < count
+            indices = ALU_CFG_INDICES if cluster == ALU else MAC_CFG_INDICES
+            return mods == 0 and decoded.rs2 == 0 and decoded.funct7 in indices
         if decoded.funct3 != VCLASS_OP:
             return False
         name = (ALU_OPS if cluster == ALU else MAC_OPS).get(decoded.funct7)

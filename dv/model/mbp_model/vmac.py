@@ -5,7 +5,7 @@
 import dataclasses
 from fractions import Fraction
 
-from . import cmac, xbar
+from . import cmac, demap, xbar
 from .iss import MASK32, PAGE_BYTES, REG_BASE
 from .vseq import (
     CFG_A0,
@@ -35,10 +35,13 @@ ELEMENT_STORE_OFFSET = 9
 DUMP_STORE_OFFSET = 11
 CLEAR_OFFSET = 7
 BFLY4_STORE_OFFSET = 11
+DEMAP_STORE_OFFSET = 12
 
 BFLY_RATE = Fraction(2)
 BFLY4_ELEMENTS = 2
-MAC_CFG_COUNT = 7
+MAC_CFG_COUNT = 11
+CFG_DEMAP_SCALE = 9
+CFG_DEMAP_WEIGHT = 10
 MAC_FAULT_EVENT = 1
 MAC_FIFO_EVENT = 11
 
@@ -57,7 +60,9 @@ STREAMS = {
     cmac.OP_BFLY: ("A", "B", "S"),
     cmac.OP_COPY: ("A", "S"),
     cmac.OP_BFLY4: ("A", "B", "S"),
+    cmac.OP_DEMAP: ("A", "B", "S"),
 }
+ORDERED = (cmac.OP_BFLY4, cmac.OP_DEMAP)
 
 
 # ============================================================================
@@ -93,6 +98,9 @@ def plan(operation, start):
         return
     if operation.op == cmac.OP_BFLY4:
         plan_bfly4(operation, start)
+        return
+    if operation.op == cmac.OP_DEMAP:
+        plan_demap(operation, start)
         return
     op = operation.op
     streams = operation.streams
@@ -163,6 +171,46 @@ def plan_bfly4(operation, start):
     operation.retire = operation.stores[-1].cycle + ENTER_DELAY
 
 
+def demap_rate(operation):
+    """Largest rate that A and a weight-supplying B allow, at most 2 at 64QAM."""
+    streams = operation.streams
+    limit = allowed_rate([Fraction(streams[name].rate()) for name in ("A", "B") if name in streams])
+    if demap.constellation(operation.operand) == demap.QAM64:
+        limit = min(limit, Fraction(demap.QAM64_RATE))
+    return max(candidate for candidate in RATES if candidate <= limit)
+
+
+def plan_demap(operation, start):
+    """Read steps of e symbols, and an S step of the words each step completes.
+
+    Every step holds the S bank and the S port in s + 12 + g k for the start
+    rules, also a step that completes no word.
+    """
+    streams = operation.streams
+    rate = demap_rate(operation)
+    operation.rate = rate
+    per_step = int(max(rate, 1))
+    interval = 1 if rate >= 1 else int(1 / rate)
+    operation.per_step, operation.interval = per_step, interval
+    length = operation.length
+    operation.steps = -(-length // per_step)
+    words = demap.step_words(length, demap.constellation(operation.operand), per_step)
+    slots = []
+    for step in range(operation.steps):
+        first = step * per_step
+        symbols = list(range(first, min(length, first + per_step)))
+        presented = start + READ_OFFSET + step * interval
+        for name in ("A", "B"):
+            if name in streams:
+                operation.reads.append(Access(presented, name, streams[name].bank, symbols, "read", step))
+        slot = start + DEMAP_STORE_OFFSET + step * interval
+        slots.append(slot)
+        if words[step]:
+            operation.stores.append(Access(slot, "S", streams["S"].bank, words[step], "element", step))
+    operation.store_slots = slots
+    operation.retire = operation.stores[-1].cycle + ENTER_DELAY
+
+
 # ============================================================================
 # MAC cluster
 # ============================================================================
@@ -194,15 +242,21 @@ class MacCluster(AluCluster):
         return previous.last_read()
 
     def retire_order(self, operation, earlier, start):
-        """Rule 5: hold an operation back until its retire is at or after that of every earlier BFLY4."""
+        """Rule 5: hold an operation back until its retire is at or after that of every earlier BFLY4 or DEMAP."""
         pending = [
-            item.retire for item in earlier if item.op == cmac.OP_BFLY4 and not item.config_error and item.retire is not None
+            (item.retire, item.op)
+            for item in earlier
+            if item.op in ORDERED and not item.config_error and item.retire is not None
         ]
         if not pending:
             return start
-        trial = dataclasses.replace(operation, reads=[], stores=[], dumps=[], updates=[], start=None)
+        trial = dataclasses.replace(operation, reads=[], stores=[], dumps=[], updates=[], store_slots=[], start=None)
         self.plan(trial, 0)
-        return max(start, max(pending) - trial.retire)
+        latest = max(retire for retire, _ in pending)
+        if latest - trial.retire > start:
+            binding = {op for retire, op in pending if retire == latest}
+            operation.held_behind = cmac.OP_DEMAP if cmac.OP_DEMAP in binding else cmac.OP_BFLY4
+        return max(start, latest - trial.retire)
 
     def decode(self, operation):
         entry = operation.entry
@@ -217,6 +271,8 @@ class MacCluster(AluCluster):
         names = list(STREAMS[op])
         if op in ACCUMULATING and period > 0:
             names.append("S")
+        if op == cmac.OP_DEMAP and not demap.weight_from_b(operation.operand):
+            names.remove("B")
         words = {"A": (CFG_A0, CFG_A1), "B": (CFG_B0, CFG_B1), "S": (CFG_S0, CFG_S1)}
         for name in names:
             first, second = words[name]
@@ -248,6 +304,13 @@ class MacCluster(AluCluster):
                     raise xbar.DescriptorError("odd number of radix-4 butterflies")
                 if operation.operand & 0xF > cmac.STAGE4_MAX:
                     raise xbar.DescriptorError("radix-4 stage above 8")
+            if op == cmac.OP_DEMAP:
+                amplitude, _ = demap.scale_fields(config[CFG_DEMAP_SCALE])
+                if amplitude == 0:
+                    raise xbar.DescriptorError("demapper amplitude 0")
+                store = operation.streams["S"]
+                if store.mode not in (xbar.LINEAR, xbar.CIRC) or store.stride != 1:
+                    raise xbar.DescriptorError("demapper S stream not unit stride")
         except xbar.DescriptorError as error:
             operation.config_error = str(error)
 
@@ -284,6 +347,8 @@ class MacCluster(AluCluster):
         results = {}
         if op == cmac.OP_BFLY4:
             results = self.bfly4(operation, load)
+        elif op == cmac.OP_DEMAP:
+            results = self.demap(operation, load)
         elif op in ACCUMULATING:
             results = self.accumulate(operation, load, used)
         elif op == cmac.OP_SEARCH:
@@ -331,6 +396,30 @@ class MacCluster(AluCluster):
             words = cmac.butterfly4(quad, cmac.twiddle_index4(stage, first, n), operation.conj)
             for place, word in enumerate(words):
                 results[4 * n + place] = word
+        return results
+
+    def demap(self, operation, load):
+        """Words of the S steps presented up to the cut, so a word not yet stored loses its bytes."""
+        const = demap.constellation(operation.operand)
+        scale = operation.config[CFG_DEMAP_SCALE]
+        from_b = demap.weight_from_b(operation.operand)
+        fixed = demap.constant_weight(operation.config[CFG_DEMAP_WEIGHT])
+        cache = {}
+
+        def symbol_bytes(n):
+            if n >= operation.length:
+                return None
+            if n not in cache:
+                weight = cmac.unpack(load("B", n))[0] if from_b else fixed
+                cache[n] = demap.symbol_llrs(const, scale, weight, load("A", n))
+            return cache[n]
+
+        results = {}
+        for access in operation.stores:
+            if not self.stored(operation, access):
+                continue
+            for index in access.elements:
+                results[index] = demap.word_value(index, const, symbol_bytes)
         return results
 
     def accumulate(self, operation, load, used):

@@ -89,6 +89,8 @@ class Operation:
     faulting: bool = False
     refused: tuple = None
     planned_end: tuple = None
+    store_slots: list = field(default_factory=list)
+    held_behind: int = None
 
     @property
     def is_config(self):
@@ -101,8 +103,14 @@ class Operation:
     def last_read(self):
         return max((access.cycle for access in self.presented(self.reads)), default=self.start)
 
+    def presented_slots(self):
+        """Cycles in which the operation holds its S bank and the S port, with or without a store."""
+        return [cycle for cycle in self.store_slots if self.cut is None or cycle <= self.cut]
+
     def last_access(self, bank):
         cycles = [access.cycle for access in self.presented(self.reads + self.stores) if access.bank == bank]
+        if self.store_slots and self.streams["S"].bank == bank:
+            cycles += self.presented_slots()
         return max(cycles, default=None)
 
     def last_planned(self):
@@ -114,10 +122,11 @@ class Operation:
         return self.planned_end[1]
 
     def last_store(self):
-        return max((access.cycle for access in self.presented(self.stores)), default=None)
+        cycles = [access.cycle for access in self.presented(self.stores)] + self.presented_slots()
+        return max(cycles, default=None)
 
     def first_store(self):
-        return min((access.cycle for access in self.stores), default=None)
+        return min([access.cycle for access in self.stores] + self.store_slots, default=None)
 
 
 def allowed_rate(rates):
@@ -345,7 +354,7 @@ class AluCluster(ClusterPort):
 
     def start_rule(self, operation, earlier, start):
         """Earliest start cycle from start on that meets rules 2 to 4."""
-        trial = dataclasses.replace(operation, reads=[], stores=[], dumps=[], updates=[], start=None)
+        trial = dataclasses.replace(operation, reads=[], stores=[], dumps=[], updates=[], store_slots=[], start=None)
         self.plan(trial, 0)
         first_store = trial.first_store()
         read_banks = {stream.bank for name, stream in operation.streams.items() if name != "S"}
