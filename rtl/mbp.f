@@ -41,6 +41,7 @@ rtl/calu/mbp_calu.sv
 rtl/cmac/mbp_mac_cluster.sv
 rtl/cmac/mbp_cmac.sv
 rtl/cmac/mbp_cmac_lane.sv
+rtl/cmac/mbp_cmac_demap.sv
 rtl/cmac/mbp_cmac_search.sv
 rtl/cmac/mbp_cmac_dump.sv
 rtl/cmac/mbp_cmac_fifo.sv

@@ -33,7 +33,10 @@ bind mbp_vseq mbp_vseq_chk #(
     .step_count_i      (step_o.count),
     .step_index_i      (step_o.index),
     .retire_store_pc_i (retire_store_pc),
-    .retire_update_pc_i(retire_update_pc)
+    .retire_update_pc_i(retire_update_pc),
+    .head_demap_i      (head_info.demap),
+    .step_demap_i      (step_demap),
+    .step_operand_i    (step_o.operand[2:0])
 );
 
 bind mbp_vseq mbp_vseq_retire #(
@@ -100,5 +103,7 @@ bind mbp_vseq mbp_vseq_cover #(
     .operand_i  (head.operand),
     .cfg_i      (cfg_q),
     .last_i     (step_last),
-    .bfly4_i    (step_bfly4)
+    .bfly4_i    (step_bfly4),
+    .demap_i    (step_demap),
+    .held_i     (demap_held)
 );

@@ -17,6 +17,7 @@ module mbp_cmac_lane_chk
     input split_prod_t                prod_rr_i,
     input wide_t                      value_re_i,
     input wide_t                      value_im_i,
+    input prod_t                      scale_i,
     input wide_t                      out_re_i,
     input acc_t                       acc_re_i,
     input acc_t                       acc_im_i
@@ -48,6 +49,10 @@ module mbp_cmac_lane_chk
       load_2_i
   ))
   else $error("cmac lane: stage 2 registers changed without a load");
+
+  scale_holds :
+  assert property (@(posedge clk_i) started_q && $changed(scale_i) |-> $past(load_2_i))
+  else $error("cmac lane: DEMAP product w'a changed without a load");
 
   results_hold :
   assert property (@(posedge clk_i) started_q && $changed(out_re_i) |-> $past(load_3_i))

@@ -208,4 +208,54 @@ module mbp_vlsu_chk
     else $error("vlsu: radix-4 second butterfly of a pair with wrong operands");
   end
 
+  // ==========================================================================
+  // Demapper operands
+  // ==========================================================================
+  if (MAC_OPERANDS) begin : g_demap
+    logic                               demap;
+    logic [SUBBLOCKS-1:0][    IQ_W-1:0] weight;
+    logic [SUBBLOCKS-1:0][    IQ_W-1:0] b_weight;
+    logic [SUBBLOCKS-1:0][SAMPLE_W-1:0] a_data_q;
+    logic [SUBBLOCKS-1:0][SAMPLE_W-1:0] b_data_q;
+
+    always_ff @(posedge clk_i) begin
+      a_data_q <= a_rdata_i;
+      b_data_q <= b_rdata_i;
+    end
+
+    // Symbol i in lane i with w' in both parts of its second operand, w' the
+    // weight of B or the constant, zero when it is negative
+    assign demap = lane_valid_i && (lane_step_i.op == 7'(MAC_DEMAP));
+
+    always_comb begin
+      for (int unsigned i = 0; i < SUBBLOCKS; i++) begin
+        b_weight[i] = b_data_q[i][SAMPLE_W-1:IQ_W];
+        weight[i]   = lane_step_i.use_b ? b_weight[i] : lane_step_i.demap_weight;
+        if (weight[i][IQ_W-1]) weight[i] = '0;
+      end
+    end
+
+    demap_mask :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        demap |-> lane_mask_i == LANES'((1 << lane_step_i.count) - 1))
+    else $error("vlsu: DEMAP step of %0d symbols on lanes %b", lane_step_i.count, lane_mask_i);
+
+    for (genvar i = 0; i < SUBBLOCKS; i++) begin : g_lane
+      demap_lane_operands :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          demap && (i < 32'(lane_step_i.count)) |->
+          (lane_a_i[i] == a_data_q[i]) && (lane_b_i[i] == {weight[i], weight[i]}))
+      else $error("vlsu: DEMAP lane %0d operands", i);
+    end
+
+    // Zero and negative weights from B, counted at lane 0
+    cover_demap_weight_b_zero :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        demap && lane_step_i.use_b && (b_weight[0] == '0));
+
+    cover_demap_weight_b_negative :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        demap && lane_step_i.use_b && b_weight[0][IQ_W-1]);
+  end
+
 endmodule

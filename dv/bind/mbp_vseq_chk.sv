@@ -37,7 +37,12 @@ module mbp_vseq_chk
     input logic [        2:0] step_count_i,
     input logic [ VLEN_W-1:0] step_index_i,
     input logic [ITCM_AW-1:0] retire_store_pc_i,
-    input logic [ITCM_AW-1:0] retire_update_pc_i
+    input logic [ITCM_AW-1:0] retire_update_pc_i,
+
+    // Demapper
+    input logic       head_demap_i,
+    input logic       step_demap_i,
+    input logic [2:0] step_operand_i
 );
 
   // ==========================================================================
@@ -139,15 +144,17 @@ module mbp_vseq_chk
   else $error("vseq: step missing at its interval");
 
   // ==========================================================================
-  // Radix-4 butterflies
+  // Radix-4 butterflies and demapper
   // ==========================================================================
   if (IS_MAC) begin : g_bfly4
     localparam int unsigned BFLY4_STORE = 11;
+    localparam int unsigned DEMAP_STORE = 12;
     localparam int unsigned HALT_AFTER = 10;
 
+    // A BFLY4 or DEMAP holds back the retires of younger operations
     typedef struct {
       logic [ITCM_AW-1:0] pc;
-      bit                 bfly4;
+      bit                 ordered;
     } started_t;
 
     logic        bfly4_last;
@@ -191,20 +198,21 @@ module mbp_vseq_chk
         cycle + longint'(head_first_store_i) > last_store)
     else $error("vseq: first store at or before the last store of a BFLY4");
 
-    // Data decided before a fault reaches the S port up to ten cycles later
+    // Data decided before a fault comes to the store port up to ten cycles
+    // later, the words of a DEMAP step last
     bfly4_fault_halt :
     assert property (@(posedge clk_i) disable iff (!rst_ni) fault_now_i |-> halt_i [* HALT_AFTER + 1])
     else $error("vseq: store path open within %0d cycles of a fault", HALT_AFTER);
 
     // Started operations in program order. A retire takes the oldest entry
-    // with its PC, and no BFLY4 may be older than it.
+    // with its PC, and no BFLY4 or DEMAP may be older than it.
     function automatic bit take_retire(inout started_t list[$], input logic [ITCM_AW-1:0] pc);
       for (int k = 0; k < list.size(); k++) begin
         if (list[k].pc == pc) begin
           list.delete(k);
           return 1'b1;
         end
-        if (list[k].bfly4) return 1'b0;
+        if (list[k].ordered) return 1'b0;
       end
       return 1'b1;
     endfunction
@@ -217,17 +225,89 @@ module mbp_vseq_chk
         fault_seen <= 1'b0;
       end else begin
         if (retire_store_i && !take_retire(started, retire_store_pc_i)) begin
-          $error("vseq: retire of %0h before an older BFLY4", retire_store_pc_i);
+          $error("vseq: retire of %0h before an older BFLY4 or DEMAP", retire_store_pc_i);
         end
         if (retire_update_i && !take_retire(started, retire_update_pc_i)) begin
-          $error("vseq: retire of %0h before an older BFLY4", retire_update_pc_i);
+          $error("vseq: retire of %0h before an older BFLY4 or DEMAP", retire_update_pc_i);
         end
         // Operations that had not retired by F+1 never do
         if (fault_seen) started.delete();
         fault_seen <= fault_now_i;
-        if (op_start_i && !cfg_fault_i) started.push_back('{pc: head_pc_i, bfly4: head_bfly4_i});
+        if (op_start_i && !cfg_fault_i) begin
+          started.push_back('{pc: head_pc_i, ordered: head_bfly4_i || head_demap_i});
+        end
       end
     end
+
+    // ------------------------------------------------------------------------
+    // Demapper steps, S slots and retire
+    // ------------------------------------------------------------------------
+    typedef struct {
+      longint             cycle;
+      logic [ITCM_AW-1:0] pc;
+    } due_t;
+
+    logic   [ITCM_AW-1:0] demap_pc;
+    logic   [ITCM_AW-1:0] demap_pc_q;
+    logic   [ VLEN_W-1:0] demap_next;
+    longint               demap_slot;
+    due_t                 demap_due  [$];
+
+    assign demap_pc = op_start_i ? head_pc_i : demap_pc_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        demap_pc_q <= '0;
+        demap_next <= '0;
+        demap_slot <= -1;
+      end else begin
+        demap_pc_q <= demap_pc;
+        if (decide_i && step_demap_i) begin
+          demap_next <= step_index_i + VLEN_W'(step_count_i);
+          demap_slot <= cycle + DEMAP_STORE;
+        end
+      end
+    end
+
+    // The last step retires 13 cycles after its decision, unless a fault
+    // comes more than one cycle before that
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        demap_due.delete();
+      end else begin
+        if (demap_due.size() != 0 && demap_due[0].cycle == cycle) begin
+          if (!retire_store_i || retire_store_pc_i != demap_due[0].pc) begin
+            $error("vseq: DEMAP at %0h does not retire 13 cycles after its last step",
+                   demap_due[0].pc);
+          end
+          void'(demap_due.pop_front());
+        end
+        if (fault_now_i) begin
+          while (demap_due.size() != 0 && demap_due[$].cycle > cycle + 1) begin
+            void'(demap_due.pop_back());
+          end
+        end
+        if (decide_i && step_demap_i && step_last_i) begin
+          demap_due.push_back('{cycle: cycle + DEMAP_STORE + 1, pc: demap_pc});
+        end
+      end
+    end
+
+    // A step carries up to 4 symbols, or 2 at 64QAM, from where the last one
+    // ended
+    demap_step :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        decide_i && step_demap_i |-> step_count_i != '0 &&
+        step_count_i <= ((step_operand_i[1:0] == DEMAP_QAM64) ? 3'd2 : 3'd4) &&
+        step_index_i == (op_start_i ? '0 : demap_next))
+    else $error("vseq: DEMAP step of %0d symbols at index %0d", step_count_i, step_index_i);
+
+    // The S port is held in t+12 of every step, also of one without a word
+    demap_store_order :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        op_start_i && !cfg_fault_i && head_use_s_i && head_first_store_i != '1 |->
+        cycle + longint'(head_first_store_i) > demap_slot)
+    else $error("vseq: first store at or before the last S slot of a DEMAP");
   end
 
 endmodule

@@ -27,7 +27,11 @@ module mbp_vseq_cover
     input logic  [XLEN-1:0] operand_i,
     input vcfg_t            cfg_i,
     input logic             last_i,
-    input logic             bfly4_i
+    input logic             bfly4_i,
+
+    // Demapper steps, and rule 5 alone holding the head behind one
+    input logic demap_i,
+    input logic held_i
 );
 
   // ==========================================================================
@@ -197,6 +201,81 @@ module mbp_vseq_cover
     cover_paired_other_op :
     cover property (@(posedge clk_i) disable iff (!rst_ni)
         op_start_i && cfg_fault_i && func_i != 7'(MAC_BFLY4) && paired_a);
+
+    // ========================================================================
+    // Demapper
+    // ========================================================================
+    logic               demap_start;
+    logic               demap_fault;
+    logic               weight_b;
+    logic               amp_zero;
+    logic               plain_s;
+    logic               unit_s;
+    logic               demap_op_q;
+    logic [COUNT_W-1:0] demap_slots_q;
+
+    assign demap_start = start_ok && func_i == 7'(MAC_DEMAP);
+    assign demap_fault = op_start_i && cfg_fault_i && func_i == 7'(MAC_DEMAP);
+    assign weight_b    = !operand_i[VOPND_DEMAP_WCONST];
+    assign amp_zero    = cfg_i.demap_scale[DEMAP_AMP_W-1:0] == '0;
+    assign plain_s     = desc_s.mode == AMODE_LINEAR || desc_s.mode == AMODE_CIRC;
+    assign unit_s      = desc_s.stride == STRIDE_W'(1);
+
+    // Steps still to come, or S slots after this cycle
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || fault_now_i) begin
+        demap_op_q    <= 1'b0;
+        demap_slots_q <= '0;
+      end else begin
+        if (op_start_i) demap_op_q <= demap_start;
+        if (step_i && demap_i) begin
+          demap_slots_q <= COUNT_W'(MAC_DEMAP_STORE_LAT - 1);
+        end else if (demap_slots_q != '0) begin
+          demap_slots_q <= demap_slots_q - COUNT_W'(1);
+        end
+      end
+    end
+
+    // Each weight source started
+    cover_demap_weight_b :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) demap_start && weight_b);
+
+    cover_demap_weight_const :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) demap_start && !weight_b);
+
+    // A constant weight leaves a paired B stream unchecked
+    cover_demap_const_b_paired :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) demap_start && !weight_b && paired_b);
+
+    // Configuration errors of DEMAP, each alone
+    cover_demap_err_amp_zero :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        demap_fault && amp_zero && plain_s && unit_s && !paired_a && !(weight_b && paired_b));
+
+    cover_demap_err_s_mode :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        demap_fault && !amp_zero && !plain_s && !paired_a && !(weight_b && paired_b));
+
+    cover_demap_err_s_stride :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        demap_fault && !amp_zero && plain_s && !unit_s && !paired_a && !(weight_b && paired_b));
+
+    cover_demap_err_a_paired :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        demap_fault && !amp_zero && plain_s && unit_s && paired_a && !(weight_b && paired_b));
+
+    cover_demap_err_b_paired :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        demap_fault && !amp_zero && plain_s && unit_s && !paired_a && weight_b && paired_b);
+
+    // A fault cuts a DEMAP with steps or S slots outstanding
+    cover_demap_fault_cut :
+    cover property (@(posedge clk_i) disable iff (!rst_ni)
+        fault_now_i && ((running_i && demap_op_q) || demap_slots_q != '0));
+
+    // Rule 5 alone holds an operation behind an unretired DEMAP
+    cover_demap_hold :
+    cover property (@(posedge clk_i) disable iff (!rst_ni) held_i);
   end
 
 endmodule

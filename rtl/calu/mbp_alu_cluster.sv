@@ -33,9 +33,10 @@ module mbp_alu_cluster
   logic        [    ALU_LANES-1:0]               lane_mask;
   logic        [    ALU_LANES-1:0][SAMPLE_W-1:0] lane_a;
   logic        [    SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_b;
-  // Butterfly operands exist only in the MAC load path
+  // Butterfly and cross operands exist only in the MAC load path
   /* verilator lint_off UNUSEDSIGNAL */
   logic        [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] lane_bfly_a;
+  logic        [    SUBBLOCKS-1:0][    IQ_W-1:0] lane_cross;
   /* verilator lint_on UNUSEDSIGNAL */
   vstore_t                                       store;
 
@@ -79,6 +80,7 @@ module mbp_alu_cluster
       .lane_mask_o (lane_mask),
       .lane_a_o    (lane_a),
       .lane_b_o    (lane_b),
+      .lane_cross_o(lane_cross),
       .twiddle_i   ('0),
       .lane_c_o    (lane_bfly_a),
       .store_i     (store),

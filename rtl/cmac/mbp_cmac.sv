@@ -24,12 +24,13 @@ module mbp_cmac
     input logic   [MAC_LANES-1:0]               lane_mask_i,
     input logic   [MAC_LANES-1:0][SAMPLE_W-1:0] lane_a_i,
     input logic   [SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_b_i,
+    input logic   [SUBBLOCKS-1:0][    IQ_W-1:0] lane_cross_i,
 
     // Butterfly A operands, and the twiddles for the load path one cycle ahead
     input  logic [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] lane_bfly_a_i,
     output logic [TWIDDLE_READS-1:0][SAMPLE_W-1:0] twiddle_o,
 
-    // Element results and dump results toward the S port
+    // Element, butterfly, dump and LLR results toward the S port
     output vstore_t store_o,
 
     // Saturation flags, sticky until cleared
@@ -49,7 +50,7 @@ module mbp_cmac
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic mac_ctl_t decode(input vstep_t step);
     mac_ctl_t ctl;
-    ctl.kind       = mac_kind_e'(step.op[2:0]);
+    ctl.kind       = (step.op == 7'(MAC_DEMAP)) ? MAC_KIND_DEMAP : mac_kind_e'(step.op[2:0]);
     ctl.accumulate = (step.op == 7'(MAC_CMAC)) || (step.op == 7'(MAC_MAG2));
     ctl.square     = (step.op == 7'(MAC_MAG2)) || (step.op == 7'(MAC_SEARCH));
     ctl.conj       = step.conj;
@@ -263,6 +264,7 @@ module mbp_cmac
   // ==========================================================================
   // Lanes
   // ==========================================================================
+  prod_t [MAC_LANES-1:0]               scale;
   acc_t  [MAC_LANES-1:0]               acc_re;
   acc_t  [MAC_LANES-1:0]               acc_im;
   logic  [MAC_LANES-1:0]               lane_ovf;
@@ -285,6 +287,7 @@ module mbp_cmac
         .load_1_i    (lane_valid_i && active_0[l]),
         .x_i         (lane_a_i[l]),
         .y_i         (lane_b_i[l]),
+        .cross_i     (lane_cross_i[l]),
         .a_i         (operand_a[l]),
         .load_2_i    (valid_1_q && active_1_q[l]),
         .ctl_2_i     (ctl_1_q),
@@ -293,6 +296,7 @@ module mbp_cmac
         .peer_im_i   (term_im[PEER]),
         .term_re_o   (term_re[l]),
         .term_im_o   (term_im[l]),
+        .scale_o     (scale[l]),
         .sum_re_o    (sum_re[l]),
         .sum_im_o    (sum_im[l]),
         .acc_enable_i(acc_enable_q[l]),
@@ -318,10 +322,14 @@ module mbp_cmac
   // Element results
   // ==========================================================================
   vstore_t element_store;
+  logic    element_kind;
+
+  // BFLY4 and DEMAP store through their own paths
+  assign element_kind = (kind_3_q != MAC_KIND_BFLY4) && (kind_3_q != MAC_KIND_DEMAP);
 
   always_comb begin
     element_store       = '0;
-    element_store.valid = valid_3_q && step_3_q.store && (kind_3_q != MAC_KIND_BFLY4);
+    element_store.valid = valid_3_q && step_3_q.store && element_kind;
     element_store.open  = step_3_q.first;
     element_store.count = (kind_3_q == MAC_KIND_BFLY) ? step_3_q.count << 1 : step_3_q.count;
     element_store.pc    = step_3_q.pc;
@@ -430,9 +438,32 @@ module mbp_cmac
       .store_o (dump_store)
   );
 
-  // Element results and dumps never meet, because the start rule keeps
-  // stores of successive operations apart on the S port
-  assign store_o = dump_store.valid ? dump_store : quad_store.valid ? quad_store : element_store;
+  // ==========================================================================
+  // Soft-bit demapper
+  // ==========================================================================
+  vstore_t demap_store;
+
+  mbp_cmac_demap u_demap (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .flush_i       (flush_i),
+      .lane_valid_i  (lane_valid_i && (ctl_0.kind == MAC_KIND_DEMAP)),
+      .lane_step_i   (lane_step_i),
+      .step_1_i      (step_1_q),
+      .step_2_i      (step_2_q),
+      .step_3_i      (step_3_q),
+      .lane_x_i      (lane_a_i),
+      .weighted_re_i (term_re),
+      .weighted_im_i (term_im),
+      .weighted_amp_i(scale),
+      .store_o       (demap_store)
+  );
+
+  // Element results, butterflies, dumps and LLR words never meet, because
+  // the start rule keeps stores of successive operations apart on the S port
+  assign store_o = dump_store.valid ? dump_store :
+                   quad_store.valid ? quad_store :
+                   demap_store.valid ? demap_store : element_store;
 
   // ==========================================================================
   // Search and result FIFO

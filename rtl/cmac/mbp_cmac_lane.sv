@@ -11,10 +11,12 @@ module mbp_cmac_lane
 ) (
     input logic clk_i,
 
-    // Stage 1 operands, x times y
+    // Stage 1 operands, x times y, with x.I of the cross product x.I y.Q
+    // in its own register
     input logic                load_1_i,
     input logic [SAMPLE_W-1:0] x_i,
     input logic [SAMPLE_W-1:0] y_i,
+    input logic [    IQ_W-1:0] cross_i,
     input logic [SAMPLE_W-1:0] a_i,
 
     // Stage 2 and 3 controls
@@ -26,9 +28,11 @@ module mbp_cmac_lane
     input logic     acc_enable_i,
     input logic     acc_clear_i,
 
-    // Stage 2 term toward the other lanes, stage 3 sum toward the 4-point DFT
+    // Stage 2 term toward the other lanes and the demapper, stage 3 sum
+    // toward the 4-point DFT
     output wide_t term_re_o,
     output wide_t term_im_o,
+    output prod_t scale_o,
     output wide_t sum_re_o,
     output wide_t sum_im_o,
 
@@ -141,6 +145,11 @@ module mbp_cmac_lane
     return term_t'({low[SUM_SPLIT_W] ? upper_carried : upper, low[SUM_SPLIT_W-1:0]});
   endfunction
 
+  // One product on its own, whose low half needs no add
+  function automatic term_t whole(input split_prod_t p);
+    return term_t'((wide_t'(p.high) <<< HALF_W) + wide_t'(p.low));
+  endfunction
+
   // sat16(rnd(value / 2^16)), round half to even
   function automatic part_t round_sat(input wide_t value);
     round_t rounded;
@@ -165,7 +174,7 @@ module mbp_cmac_lane
     if (load_1_i) begin
       prod_rr_q <= product(re_of(x_i), re_of(y_i));
       prod_qq_q <= product(im_of(x_i), im_of(y_i));
-      prod_rq_q <= product(re_of(x_i), im_of(y_i));
+      prod_rq_q <= product(part_t'(cross_i), im_of(y_i));
       prod_qr_q <= product(im_of(x_i), re_of(y_i));
       a_1_q     <= a_i;
     end
@@ -174,16 +183,26 @@ module mbp_cmac_lane
   // ==========================================================================
   // Stage 2 sums and product shift
   // ==========================================================================
+
+  // DEMAP takes the products one by one: w' I, w' Q and w' a from the
+  // weight in both parts of y and the amplitude in the cross operand
+  logic                 demap;
   term_t                sum_re;
   term_t                sum_im;
   wide_t                value_re;
   wide_t                value_im;
   wide_t                value_re_q;
   wide_t                value_im_q;
+  prod_t                scale_q;
   logic  [SAMPLE_W-1:0] a_2_q;
 
+  assign demap = (ctl_2_i.kind == MAC_KIND_DEMAP);
+
   always_comb begin
-    if (ctl_2_i.conj || ctl_2_i.square) begin
+    if (demap) begin
+      sum_re = whole(prod_rr_q);
+      sum_im = whole(prod_qr_q);
+    end else if (ctl_2_i.conj || ctl_2_i.square) begin
       sum_re = add_products(prod_rr_q, prod_qq_q, 1'b0);
       sum_im = add_products(prod_qr_q, prod_rq_q, 1'b1);
     end else begin
@@ -212,11 +231,13 @@ module mbp_cmac_lane
       value_im_q <= value_im;
       a_2_q      <= a_1_q;
     end
+    if (load_2_i && demap) scale_q <= prod_t'(whole(prod_rq_q));
   end
 
   assign magnitude_o = value_re_q[MAG_W-1:0];
   assign term_re_o   = value_re_q;
   assign term_im_o   = value_im_q;
+  assign scale_o     = scale_q;
 
   // ==========================================================================
   // Stage 3 accumulator

@@ -71,6 +71,51 @@ package mbp_cmac_pkg;
   endfunction
 
   // ==========================================================================
+  // Soft-bit demapper
+  // ==========================================================================
+
+  // Each lane forms four terms. A 64QAM step has two symbols, so lanes 2 and
+  // 3 form bits 4 and 5 of the symbols in the lanes two below.
+  localparam int unsigned DEMAP_TERMS = 4;
+  localparam int unsigned DEMAP_BYTES = MAC_LANES * DEMAP_TERMS;
+  localparam int unsigned WORD_BYTES = SAMPLE_W / DEMAP_LLR_W;
+  localparam int unsigned WORD_BYTE_W = $clog2(WORD_BYTES);
+  localparam int unsigned DEMAP_HELD = WORD_BYTES - 1;
+  localparam int unsigned DEMAP_STREAM = DEMAP_BYTES + DEMAP_HELD;
+  localparam int unsigned DEMAP_COUNT_W = $clog2(DEMAP_STREAM + 1);
+  localparam int unsigned DEMAP_MAG_W = IQ_W + 2;
+  localparam logic signed [DEMAP_LLR_W-1:0] LLR_MAX = 8'sd127;
+
+  typedef logic signed [DEMAP_LLR_W-1:0] llr_t;
+
+  // Breakpoint regions of one part: abs(v) above 2a, 4a and 6a
+  typedef struct packed {
+    logic negative;
+    logic above_2;
+    logic above_4;
+    logic above_6;
+  } demap_region_t;
+
+  // Rows of one term c1 w'v + c2 w'a, each a one-hot choice: w'v times 1,
+  // 2 or 4, w'v times 2 again or the Q part for BPSK, w'a times 2, 4 or 8,
+  // and w'a times 2 or 4. The lower choices take w'v and w'a of the symbol
+  // two lanes down.
+  typedef struct packed {
+    logic       used;
+    logic [2:0] part;
+    logic       part_lower;
+    logic       part_negate;
+    logic       part_twice;
+    logic       part_other;
+    logic [2:0] amp;
+    logic [1:0] amp_lower;
+    logic       amp_negate;
+    logic [1:0] extra;
+    logic       extra_lower;
+    logic       extra_negate;
+  } demap_term_ctl_t;
+
+  // ==========================================================================
   // Lane controls, decoded once from the operation
   // ==========================================================================
   typedef enum logic [2:0] {
@@ -80,7 +125,8 @@ package mbp_cmac_pkg;
     MAC_KIND_SEARCH = 3'd3,
     MAC_KIND_BFLY   = 3'd4,
     MAC_KIND_COPY   = 3'd5,
-    MAC_KIND_BFLY4  = 3'd6
+    MAC_KIND_BFLY4  = 3'd6,
+    MAC_KIND_DEMAP  = 3'd7
   } mac_kind_e;
 
   typedef struct packed {

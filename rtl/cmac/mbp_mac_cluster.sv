@@ -38,6 +38,7 @@ module mbp_mac_cluster
   logic        [    MAC_LANES-1:0]               lane_mask;
   logic        [    MAC_LANES-1:0][SAMPLE_W-1:0] lane_a;
   logic        [    SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_b;
+  logic        [    SUBBLOCKS-1:0][    IQ_W-1:0] lane_cross;
   logic        [BFLY_PER_STEP-1:0][SAMPLE_W-1:0] lane_bfly_a;
   vstore_t                                       store;
 
@@ -113,6 +114,7 @@ module mbp_mac_cluster
       .lane_mask_o (lane_mask),
       .lane_a_o    (lane_a),
       .lane_b_o    (lane_b),
+      .lane_cross_o(lane_cross),
       .twiddle_i   (twiddle),
       .lane_c_o    (lane_bfly_a),
       .store_i     (store),
@@ -133,6 +135,7 @@ module mbp_mac_cluster
       .lane_mask_i    (lane_mask),
       .lane_a_i       (lane_a),
       .lane_b_i       (lane_b),
+      .lane_cross_i   (lane_cross),
       .lane_bfly_a_i  (lane_bfly_a),
       .twiddle_o      (twiddle),
       .store_o        (store),

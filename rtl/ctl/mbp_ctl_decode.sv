@@ -81,11 +81,15 @@ module mbp_ctl_decode
       if (!mac_present_i) begin
         vec_illegal = 1'b1;
       end else if (funct3 == VCLASS_CFG) begin
-        vec_illegal = (rd != 5'd0) || (rs2 != 5'd0) || (funct7 > 7'(VCFG_POST));
+        vec_illegal = (rd != 5'd0) || (rs2 != 5'd0) ||
+            ((funct7 > 7'(VCFG_POST)) && (funct7 != 7'(VCFG_DEMAP_SCALE)) &&
+             (funct7 != 7'(VCFG_DEMAP_WEIGHT)));
       end else if (funct3 == VCLASS_OP) begin
         vec_illegal = (funct7 > 7'(MAC_BFLY4)) ||
             ((funct7 == 7'(MAC_BFLY) || funct7 == 7'(MAC_BFLY4)) && !bfly_present_i) ||
             (rd[4:2] != 3'd0);
+        // DEMAP lies past the unused operation 7
+        if (funct7 == 7'(MAC_DEMAP)) vec_illegal = (rd[4:2] != 3'd0);
       end else begin
         vec_illegal = 1'b1;
       end

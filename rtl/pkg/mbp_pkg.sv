@@ -387,7 +387,8 @@ package mbp_pkg;
     MAC_SEARCH = 7'd3,
     MAC_BFLY   = 7'd4,
     MAC_COPY   = 7'd5,
-    MAC_BFLY4  = 7'd6
+    MAC_BFLY4  = 7'd6,
+    MAC_DEMAP  = 7'd8
   } mac_op_e;
 
   // Modifier field in the rd slot, ALU
@@ -418,6 +419,17 @@ package mbp_pkg;
   localparam int unsigned VOPND_PSHIFT_W = 3;
   localparam int unsigned VOPND_STAGE_W = 4;
 
+  // DEMAP operand: constellation in bits 1:0, constant weight in bit 2
+  typedef enum logic [1:0] {
+    DEMAP_BPSK  = 2'd0,
+    DEMAP_QPSK  = 2'd1,
+    DEMAP_QAM16 = 2'd2,
+    DEMAP_QAM64 = 2'd3
+  } demap_const_e;
+
+  localparam int unsigned VOPND_DEMAP_CONST_LSB = 0;
+  localparam int unsigned VOPND_DEMAP_WCONST = 2;
+
   // Configuration registers (VCLASS_CFG, index in funct7)
   typedef enum logic [6:0] {
     VCFG_DESC_A0 = 7'd0,
@@ -428,8 +440,16 @@ package mbp_pkg;
     VCFG_DESC_S1 = 7'd5,
     VCFG_POST    = 7'd6,
     VCFG_CODE    = 7'd7,
-    VCFG_CTXBASE = 7'd8
+    VCFG_CTXBASE = 7'd8,
+    VCFG_DEMAP_SCALE = 7'd9,
+    VCFG_DEMAP_WEIGHT = 7'd10
   } vcfg_e;
+
+  // DEMAP_SCALE and DEMAP_WEIGHT fields
+  localparam int unsigned DEMAP_AMP_W = 15;
+  localparam int unsigned DEMAP_SHIFT_LSB = 16;
+  localparam int unsigned DEMAP_SHIFT_W = 5;
+  localparam int unsigned DEMAP_LLR_W = 8;
 
   // Stream descriptor word 0 and word 1 fields
   localparam int unsigned DESC0_OFFSET_LSB = 0;

@@ -32,6 +32,9 @@ module mbp_vlsu
     output logic        [    LANES-1:0]               lane_mask_o,
     output logic        [    LANES-1:0][SAMPLE_W-1:0] lane_a_o,
     output logic        [SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_b_o,
+    // I part of the first operand of the cross product x.I y.Q, the
+    // demapper's amplitude in DEMAP (MAC operand map only)
+    output logic        [SUBBLOCKS-1:0][    IQ_W-1:0] lane_cross_o,
 
     // Butterfly twiddles in, their A operands out (MAC operand map only)
     /* verilator lint_off UNUSEDSIGNAL */
@@ -173,10 +176,12 @@ module mbp_vlsu
   // With the MAC operand map the lanes hold the multiplier operands: A and B,
   // A twice for MAG2 and SEARCH, B with its twiddle for butterfly b in lanes
   // 2b and 2b+1, and x1, x2 and x3 of a radix-4 butterfly with their twiddles
-  // in lanes 1 to 3.
+  // in lanes 1 to 3. A DEMAP lane holds symbol x, its weight w' in both
+  // parts of the second operand and the amplitude in the cross operand.
   logic                              capture;
   logic                              mac_square;
   logic                              mac_bfly;
+  logic                              mac_demap;
   logic                              quad_capture;
   logic                              quad_first;
   logic                              quad_second_q;
@@ -193,12 +198,23 @@ module mbp_vlsu
   logic [   LANES-1:0]               mask_next;
   logic [   LANES-1:0][SAMPLE_W-1:0] next_a;
   logic [    HALF-1:0][SAMPLE_W-1:0] next_b;
+  logic [    HALF-1:0][    IQ_W-1:0] weight;
 
   // Data arriving in the fault cycle is still taken
   assign capture = step_3_q.valid;
   assign mac_square = MAC_OPERANDS &&
                       ((step_3_q.op == 7'(MAC_MAG2)) || (step_3_q.op == 7'(MAC_SEARCH)));
   assign mac_bfly = MAC_OPERANDS && (step_3_q.op == 7'(MAC_BFLY));
+  assign mac_demap = MAC_OPERANDS && (step_3_q.op == 7'(MAC_DEMAP));
+
+  // A negative weight counts as zero
+  always_comb begin
+    for (int unsigned i = 0; i < HALF; i++) begin
+      logic [IQ_W-1:0] given;
+      given     = step_3_q.use_b ? port_b.rdata[i][SAMPLE_W-1:IQ_W] : step_3_q.demap_weight;
+      weight[i] = given[IQ_W-1] ? '0 : given;
+    end
+  end
 
   // A radix-4 pair's first step brings x0 and x2 of butterflies n and n+1,
   // its second step x1 and x3. Butterfly n is loaded with the second step and
@@ -240,11 +256,12 @@ module mbp_vlsu
         for (int unsigned i = 0; i < HALF; i++) begin
           if (i < 32'(step_3_q.count)) begin
             load_a[i]    = 1'b1;
-            load_b[i]    = step_3_q.use_b || mac_square;
+            load_b[i]    = step_3_q.use_b || mac_square || mac_demap;
             mask_next[i] = 1'b1;
           end
           next_a[i] = port_a.rdata[i];
           next_b[i] = mac_square ? port_a.rdata[i] : port_b.rdata[i];
+          if (mac_demap) next_b[i] = {weight[i], weight[i]};
         end
         if (mac_bfly) begin
           for (int unsigned l = 0; l < HALF; l++) begin
@@ -289,6 +306,20 @@ module mbp_vlsu
     for (int unsigned i = 0; i < HALF; i++) begin
       if (lane_load && load_b[i]) lane_b_o[i] <= next_b[i];
     end
+  end
+
+  // The cross operand loads with the lane's first operand, so that the
+  // multiplier takes it straight from a register
+  if (MAC_OPERANDS) begin : g_cross
+    always_ff @(posedge clk_i) begin
+      for (int unsigned i = 0; i < HALF; i++) begin
+        if (lane_load && load_a[i]) begin
+          lane_cross_o[i] <= mac_demap ? IQ_W'(step_3_q.demap_amp) : next_a[i][SAMPLE_W-1:IQ_W];
+        end
+      end
+    end
+  end else begin : g_no_cross
+    assign lane_cross_o = '0;
   end
 
   if (MAC_OPERANDS) begin : g_bfly_a

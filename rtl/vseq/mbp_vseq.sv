@@ -143,6 +143,12 @@ module mbp_vseq
         default:          ;
       endcase
     end
+
+    // Demapper registers of the MAC cluster
+    if (IS_MAC && head_valid && (head.vclass == VCLASS_CFG)) begin
+      if (head.func == 7'(VCFG_DEMAP_SCALE)) cfg_head.demap_scale = head.data;
+      if (head.func == 7'(VCFG_DEMAP_WEIGHT)) cfg_head.demap_weight = head.data[IQ_W-1:0];
+    end
   end
 
   assign cfg_next = cfg_start ? cfg_head : cfg_q;
@@ -197,8 +203,11 @@ module mbp_vseq
   logic   [NUM_BANKS-1:0]              bank_read_free;
   vinfo_t                              info_choice    [2];
   logic   [          1:0]              ready_choice;
+  logic   [          1:0]              rules_choice;
+  logic   [          1:0]              order_choice;
   logic                                bfly4_tail;
   logic   [  EARLY_W-1:0]              bfly4_late;
+  logic   [  EARLY_W-1:0]              demap_late;
 
   // Each bank is compared first and the configured banks then pick a result
   always_comb begin
@@ -218,12 +227,13 @@ module mbp_vseq
       for (int unsigned b = 0; b < NUM_BANKS; b++) begin
         bank_store_free[b] = (bank_count[b] <= info_choice[c].first_store);
       end
-      ready_choice[c] = !info_choice[c].is_cfg &&
+      rules_choice[c] = !info_choice[c].is_cfg &&
           (!info_choice[c].use_b || ((bank_b_hot_q & bank_read_free) != '0)) &&
           (!info_choice[c].use_s || ((bank_s_hot_q & bank_store_free) != '0)) &&
           (store_count <= info_choice[c].first_store) &&
-          (!bfly4_tail || info_choice[c].bfly4) &&
-          ((bfly4_late & info_choice[c].retire_early) == '0);
+          (!bfly4_tail || info_choice[c].bfly4);
+      order_choice[c] = (((bfly4_late | demap_late) & info_choice[c].retire_early) == '0);
+      ready_choice[c] = rules_choice[c] && order_choice[c];
     end
   end
 
@@ -236,6 +246,16 @@ module mbp_vseq
   assign pop = op_start || cfg_start;
   assign fault_now = !faulted && (refused_i || cfg_fault);
   assign flush_o = fault_now;
+
+  // Rule 5 alone holds the head, and a DEMAP's retire is one it waits for.
+  // Read by the bound cover only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic demap_held;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign demap_held = head_valid && !sched_active && !read_busy && !faulted &&
+                      ((bank_a_hot_q & bank_read_free) != '0) && rules_choice[popped_q] &&
+                      !order_choice[popped_q] && ((demap_late & head_info.retire_early) != '0);
 
   // ==========================================================================
   // Step scheduler
@@ -254,6 +274,7 @@ module mbp_vseq
   logic               step_dump;
   /* verilator lint_on UNUSEDSIGNAL */
   logic               step_bfly4;
+  logic               step_demap;
 
   mbp_vseq_step #(
       .IS_MAC    (IS_MAC),
@@ -278,13 +299,15 @@ module mbp_vseq
       .log_k_o      (log_k_cur),
       .bcast_o      (bcast_cur),
       .bfly4_o      (step_bfly4),
+      .demap_o      (step_demap),
       .acc_store_o  (acc_store),
       .acc_delay_o  (acc_delay),
       .bank_count_o (bank_count),
       .store_count_o(store_count),
       .read_busy_o  (read_busy),
       .bfly4_tail_o (bfly4_tail),
-      .bfly4_late_o (bfly4_late)
+      .bfly4_late_o (bfly4_late),
+      .demap_late_o (demap_late)
   );
 
   // ==========================================================================
@@ -311,7 +334,8 @@ module mbp_vseq
     if (decide && step_last) begin
       if (step_elem) begin
         insert_store = 1'b1;
-        retire_delay = step_bfly4 ? COUNT_W'(MAC_BFLY4_STORE_LAT + 1) : COUNT_W'(STORE_LAT + 1);
+        retire_delay = step_bfly4 ? COUNT_W'(MAC_BFLY4_STORE_LAT + 1) :
+                       step_demap ? COUNT_W'(MAC_DEMAP_STORE_LAT + 1) : COUNT_W'(STORE_LAT + 1);
       end else begin
         insert_store  = acc_store;
         insert_update = !acc_store;

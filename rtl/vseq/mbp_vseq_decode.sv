@@ -41,6 +41,9 @@ module mbp_vseq_decode
     logic                same_bs;
     logic                period_big;
     logic                bcast_bad;
+    logic                amp_zero;
+    logic                plain_s;
+    logic                unit_s;
     logic [REACH_N-1:0]  reach;
     logic [PERIOD_W-1:0] period;
   } cfg_info_t;
@@ -83,12 +86,28 @@ module mbp_vseq_decode
     info.period     = cfg.post[POST_PERIOD_LSB+:PERIOD_W];
     info.period_big = (info.period > PERIOD_W'(BANK_SAMPLES));
     info.bcast_bad  = (info.period[2:0] != 3'd0) || (info.period < PERIOD_W'(64));
+    info.amp_zero   = (cfg.demap_scale[DEMAP_AMP_W-1:0] == '0);
+    info.plain_s    = (desc_s.mode == AMODE_LINEAR) || (desc_s.mode == AMODE_CIRC);
+    info.unit_s     = (desc_s.stride == STRIDE_W'(1));
 
     // Period at least 2^p
     for (int unsigned p = 0; p < REACH_N; p++) begin
       info.reach[p] = ((info.period >> p) != '0);
     end
     return info;
+  endfunction
+
+  // Whether the last step of an operation comes at most budget cycles after
+  // its first one
+  function automatic logic steps_within(input logic [VLEN_W-1:0] len, input logic [1:0] log_e,
+                                        input logic [2:0] log_k, input int unsigned budget);
+    int unsigned steps;
+    case (log_k)
+      3'd0:    steps = budget + 1;
+      3'd1:    steps = (budget >> 1) + 1;
+      default: steps = 1;
+    endcase
+    return len <= (VLEN_W'(steps) << log_e);
   endfunction
 
   function automatic vinfo_t decode(input vinstr_t instr, input cfg_info_t cfg);
@@ -98,6 +117,8 @@ module mbp_vseq_decode
     logic                       bfly_bad;
     logic                       bfly4;
     logic                       bfly4_bad;
+    logic                       demap;
+    logic                       demap_bad;
     logic                       paired_bad;
     logic                       one_step;
     logic                       two_steps;
@@ -123,15 +144,19 @@ module mbp_vseq_decode
     if (IS_MAC) begin
       bfly = (instr.func == 7'(MAC_BFLY));
       bfly4 = (instr.func == 7'(MAC_BFLY4));
-      info.use_b = (instr.func == 7'(MAC_CMAC)) || (instr.func == 7'(MAC_CMUL)) || bfly || bfly4;
+      demap = (instr.func == 7'(MAC_DEMAP));
+      info.use_b = (instr.func == 7'(MAC_CMAC)) || (instr.func == 7'(MAC_CMUL)) || bfly || bfly4 ||
+                   (demap && !instr.operand[VOPND_DEMAP_WCONST]);
       info.dumps = ((instr.func == 7'(MAC_CMAC)) || (instr.func == 7'(MAC_MAG2))) &&
                    (cfg.period != '0);
-      info.elem = (instr.func == 7'(MAC_CMUL)) || bfly || bfly4 || (instr.func == 7'(MAC_COPY));
+      info.elem = (instr.func == 7'(MAC_CMUL)) || bfly || bfly4 || (instr.func == 7'(MAC_COPY)) ||
+                  demap;
       log_r = 3'd0;
       two = 1'b0;
     end else begin
       bfly       = 1'b0;
       bfly4      = 1'b0;
+      demap      = 1'b0;
       two        = (instr.func == 7'(ALU_CORR)) && (instr.mods[VMOD_LOAD_LSB+:2] == LOAD_TWO);
       info.bcast = (instr.func == 7'(ALU_CORR)) && (instr.mods[VMOD_LOAD_LSB+:2] == LOAD_BCAST);
       info.elem  = (instr.func != 7'(ALU_CORR));
@@ -147,10 +172,16 @@ module mbp_vseq_decode
     if (info.use_b && (3'd2 - {1'b0, cfg.log_b} > rate_min)) begin
       rate_min = 3'd2 - {1'b0, cfg.log_b};
     end
-    if (info.elem && (3'd2 - {1'b0, cfg.log_c} > rate_min)) begin
+    if (info.elem && !demap && (3'd2 - {1'b0, cfg.log_c} > rate_min)) begin
       rate_min = 3'd2 - {1'b0, cfg.log_c};
     end
     if (info.bcast) rate_min = 3'd2;
+
+    // The demapper packs its S words itself, and a step of 64QAM symbols
+    // holds at most two of them
+    if (demap && (instr.operand[VOPND_DEMAP_CONST_LSB+:2] == DEMAP_QAM64) && (rate_min == '0)) begin
+      rate_min = 3'd1;
+    end
 
     // Dump pacing, e x R <= c x k x P with e dividing P. The budget test
     // P x c x k >= e x R becomes P >= 2^(need - have), so no shifter is needed.
@@ -197,6 +228,7 @@ module mbp_vseq_decode
     paired_bad = !bfly4 && (cfg.paired_a || (info.use_b && cfg.paired_b) ||
                             (info.use_s && cfg.paired_s));
     info.bfly4 = bfly4;
+    info.demap = demap;
     if (bfly4) begin
       info.log_e = 2'd0;
       info.log_k = 3'd0;
@@ -205,6 +237,8 @@ module mbp_vseq_decode
     // First store cycle after the start, saturated
     if (bfly4) begin
       info.first_store = COUNT_W'(MAC_BFLY4_STORE_LAT);
+    end else if (demap) begin
+      info.first_store = COUNT_W'(MAC_DEMAP_STORE_LAT);
     end else if (info.elem) begin
       info.first_store = COUNT_W'(STORE_LAT);
     end else if (paced && (instr.len >= cfg.period) && dump_fits) begin
@@ -213,11 +247,13 @@ module mbp_vseq_decode
       info.first_store = NO_STORE;
     end
 
-    // Configuration errors
+    // Configuration errors. A demapper that takes a constant weight reads
+    // no B, so its B descriptor is left unchecked.
+    demap_bad = demap && (cfg.amp_zero || !cfg.plain_s || !cfg.unit_s);
     info.cfg_err = cfg.bad_a || (info.use_b && cfg.bad_b) || (info.use_s && cfg.bad_s) ||
         (info.use_b && cfg.same_ab) || (info.use_s && cfg.same_as) ||
         (info.use_b && info.use_s && cfg.same_bs) || cfg.period_big ||
-        (info.bcast && cfg.bcast_bad) || bfly_bad || bfly4_bad || paired_bad;
+        (info.bcast && cfg.bcast_bad) || bfly_bad || bfly4_bad || demap_bad || paired_bad;
 
     // Retire of an operation that retires with its last accumulator update,
     // as the update latency plus d cycles after its start. Bit k marks d <= k. Any other
@@ -230,6 +266,14 @@ module mbp_vseq_decode
     if (!info.elem && (info.first_store == NO_STORE)) begin
       info.retire_early[0] = one_step && !later;
       info.retire_early[1] = one_step || (two_steps && !later);
+    end
+
+    // The higher bits serve the wait behind a DEMAP, whose retire comes up to
+    // 11 cycles after the next start
+    if (IS_MAC && !info.elem && (info.first_store == NO_STORE)) begin
+      for (int unsigned k = 2; k < EARLY_W; k++) begin
+        info.retire_early[k] = steps_within(instr.len, info.log_e, info.log_k, later ? k - 1 : k);
+      end
     end
     return info;
   endfunction

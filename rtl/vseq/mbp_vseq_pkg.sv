@@ -17,6 +17,7 @@ package mbp_vseq_pkg;
   localparam int unsigned MAC_UPDATE_LAT = 7;
   localparam int unsigned MAC_DUMP_LAT = 11;
   localparam int unsigned MAC_BFLY4_STORE_LAT = 11;
+  localparam int unsigned MAC_DEMAP_STORE_LAT = 12;
 
   localparam int unsigned COUNT_W = 5;
   localparam int unsigned DUMP_ENTRIES = 16;
@@ -24,7 +25,7 @@ package mbp_vseq_pkg;
   localparam int unsigned RETIRE_DEPTH = 32;
 
   // Retire within UPDATE_LAT + k cycles of the start, k below EARLY_W
-  localparam int unsigned EARLY_W = 2;
+  localparam int unsigned EARLY_W = 4;
 
   // Butterfly operand fields
   localparam int unsigned TWIDDLE_AW = 9;
@@ -67,6 +68,9 @@ package mbp_vseq_pkg;
     logic [VOPND_THR_W-1:0]     operand;
     logic [VLEN_W-1:0]          index;
     logic [TWIDDLE_AW-1:0]      bfly_base;
+    logic [DEMAP_AMP_W-1:0]     demap_amp;
+    logic [DEMAP_SHIFT_W-1:0]   demap_shift;
+    logic [IQ_W-1:0]            demap_weight;
     logic [BANK_W-1:0]          bank_a;
     logic [BANK_W-1:0]          bank_b;
     logic [BANK_W-1:0]          bank_s;
@@ -99,6 +103,8 @@ package mbp_vseq_pkg;
     logic [XLEN-1:0]  post;
     logic [XLEN-1:0]  code;
     logic [CTX_W-1:0] ctx_base;
+    logic [XLEN-1:0]  demap_scale;
+    logic [IQ_W-1:0]  demap_weight;
   } vcfg_t;
 
   // Operation decoded one cycle ahead of its start
@@ -116,6 +122,7 @@ package mbp_vseq_pkg;
     logic [COUNT_W-1:0] first_store;
     logic [COUNT_W-1:0] dump_len;
     logic               bfly4;
+    logic               demap;
     logic [EARLY_W-1:0] retire_early;
   } vinfo_t;
 

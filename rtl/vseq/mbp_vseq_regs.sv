@@ -82,8 +82,9 @@ module mbp_vseq_regs
   // Data that reached the lanes by the fault cycle still moves through the
   // datapath for a few cycles (three in the ALU, six up to the MAC dump), so
   // the store path stays closed that long even when CLEAR comes at once. A
-  // BFLY4 stores nothing after the fault, and its last butterfly decided by
-  // then reaches the S port ten cycles after it.
+  // BFLY4 or DEMAP stores nothing after the fault. The last words of a DEMAP
+  // step decided by then come to the store port ten cycles after it, for
+  // presentation in the next cycle.
   localparam int unsigned SETTLE_W = IS_MAC ? 4 : 3;
   localparam logic [SETTLE_W-1:0] SETTLE_CYCLES = IS_MAC ? SETTLE_W'(10) : SETTLE_W'(3);
 

@@ -37,6 +37,7 @@ module mbp_vseq_step
     output logic [        2:0] log_k_o,
     output logic               bcast_o,
     output logic               bfly4_o,
+    output logic               demap_o,
 
     // Retire of a last step that stores no elements
     output logic               acc_store_o,
@@ -47,7 +48,8 @@ module mbp_vseq_step
     output logic [  COUNT_W-1:0]              store_count_o,
     output logic                              read_busy_o,
     output logic                              bfly4_tail_o,
-    output logic [  EARLY_W-1:0]              bfly4_late_o
+    output logic [  EARLY_W-1:0]              bfly4_late_o,
+    output logic [  EARLY_W-1:0]              demap_late_o
 );
 
   // Step of a starting or of a running operation
@@ -114,6 +116,8 @@ module mbp_vseq_step
   logic                  elem_cur;
   logic                  bfly4_q;
   logic                  bfly4_cur;
+  logic                  demap_q;
+  logic                  demap_cur;
   logic   [ COUNT_W-1:0] store_lat_cur;
   logic                  decide;
   plan_t                 start_plan;
@@ -160,6 +164,11 @@ module mbp_vseq_step
       op_cur.desc_a     = make_desc(cfg_i.desc_a0, cfg_i.desc_a1);
       op_cur.desc_b     = make_desc(cfg_i.desc_b0, cfg_i.desc_b1);
       op_cur.desc_s     = make_desc(cfg_i.desc_s0, cfg_i.desc_s1);
+      if (IS_MAC) begin
+        op_cur.demap_amp    = cfg_i.demap_scale[DEMAP_AMP_W-1:0];
+        op_cur.demap_shift  = cfg_i.demap_scale[DEMAP_SHIFT_LSB+:DEMAP_SHIFT_W];
+        op_cur.demap_weight = cfg_i.demap_weight;
+      end
     end
   end
 
@@ -176,7 +185,9 @@ module mbp_vseq_step
   assign paced_cur = op_start_i ? (head_info_i.dumps && !head_info_i.bcast) : paced_q;
   assign elem_cur = op_start_i ? head_info_i.elem : elem_q;
   assign bfly4_cur = IS_MAC && (op_start_i ? head_info_i.bfly4 : bfly4_q);
-  assign store_lat_cur = bfly4_cur ? COUNT_W'(MAC_BFLY4_STORE_LAT) : COUNT_W'(STORE_LAT);
+  assign demap_cur = IS_MAC && (op_start_i ? head_info_i.demap : demap_q);
+  assign store_lat_cur = bfly4_cur ? COUNT_W'(MAC_BFLY4_STORE_LAT) :
+                         demap_cur ? COUNT_W'(MAC_DEMAP_STORE_LAT) : COUNT_W'(STORE_LAT);
   assign dump_len_cur = op_start_i ? head_info_i.dump_len : dump_len_q;
   assign dumped_cur = op_start_i ? 1'b0 : dumped_q;
   assign dump_end_cur = op_start_i ? '0 : dump_end_q;
@@ -240,6 +251,7 @@ module mbp_vseq_step
       paced_q        <= 1'b0;
       elem_q         <= 1'b0;
       bfly4_q        <= 1'b0;
+      demap_q        <= 1'b0;
     end else begin
       if (op_start_i) begin
         op_q       <= op_cur;
@@ -250,6 +262,7 @@ module mbp_vseq_step
         paced_q    <= paced_cur;
         elem_q     <= elem_cur;
         bfly4_q    <= bfly4_cur;
+        demap_q    <= demap_cur;
         dump_len_q <= dump_len_cur;
       end
 
@@ -340,9 +353,9 @@ module mbp_vseq_step
   // The second butterfly of the last pair takes the lanes one cycle after
   // the last read step, so the cycle after read_busy_o still holds off any
   // operation but a BFLY4. Bit k of bfly4_late_o marks a BFLY4 retire at
-  // least UPDATE_LAT + 1 + k cycles away. Only bits up to 1 are kept,
-  // because an operation other than BFLY4 starts three cycles after the
-  // last read step at the earliest, when the retire is nine cycles away.
+  // least UPDATE_LAT + 1 + k cycles away. Bits 2 and up are clear by the
+  // time an operation other than BFLY4 can start, three cycles after the
+  // last read step, when the retire is nine cycles away.
   if (IS_MAC) begin : g_bfly4
     logic               bfly4_last_q;
     logic               bfly4_tail_q;
@@ -375,6 +388,39 @@ module mbp_vseq_step
   end else begin : g_no_bfly4
     assign bfly4_tail_o = 1'b0;
     assign bfly4_late_o = '0;
+  end
+
+  // ==========================================================================
+  // Retire of a demapper
+  // ==========================================================================
+
+  // Bit k of demap_late_o marks a DEMAP retire at least UPDATE_LAT + 1 + k
+  // cycles away. The next operation can start two cycles after the last read
+  // step, when the retire is 11 cycles away, so every bit is in use.
+  if (IS_MAC) begin : g_demap
+    logic [COUNT_W-1:0] demap_retire_q;
+    logic [EARLY_W-1:0] demap_late_q;
+
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni || fault_i) begin
+        demap_retire_q <= '0;
+        demap_late_q   <= '0;
+      end else begin
+        if (decide && step_last && demap_cur) begin
+          demap_retire_q <= COUNT_W'(MAC_DEMAP_STORE_LAT);
+        end else if (demap_retire_q != '0) begin
+          demap_retire_q <= demap_retire_q - COUNT_W'(1);
+        end
+        for (int unsigned k = 0; k < EARLY_W; k++) begin
+          demap_late_q[k] <= (decide && step_last && demap_cur) ||
+                             (demap_retire_q >= COUNT_W'(UPDATE_LAT + 2 + k));
+        end
+      end
+    end
+
+    assign demap_late_o = demap_late_q;
+  end else begin : g_no_demap
+    assign demap_late_o = '0;
   end
 
   always_comb begin
@@ -417,5 +463,6 @@ module mbp_vseq_step
   assign log_k_o  = log_k_cur;
   assign bcast_o  = bcast_cur;
   assign bfly4_o  = bfly4_cur;
+  assign demap_o  = demap_cur;
 
 endmodule

@@ -20,8 +20,9 @@ FULL = 0x8000_8000
 MAX_WORD = 0x7FFF_7FFF
 EDGE_WORDS = [0, FULL, MAX_WORD, 0x8000_7FFF, 0x7FFF_8000, 0x0001_FFFF, 0xFFFF_0001, 0x4000_C000]
 
-# MAC operation number of the radix-4 butterfly
+# MAC operation numbers of the radix-4 butterfly and the soft-bit demapper
 OP_BFLY4 = 6
+OP_DEMAP = 8
 
 
 # ============================================================================
@@ -127,6 +128,85 @@ def transform_sqnr(inputs, outputs, conj):
 
 
 # ============================================================================
+# Soft-bit demapper, from the max-log definition with the constellations of
+# 3GPP TS 38.211 section 5.1, apart from the reference model
+# ============================================================================
+
+BPSK, QPSK, QAM16, QAM64 = range(4)
+DEMAP_BITS = {BPSK: 1, QPSK: 2, QAM16: 4, QAM64: 6}
+DEMAP_WCONST = 4
+
+
+def demap_points(constellation):
+    """Points as (I, Q) in units of the amplitude, with their bits."""
+    points = []
+    bits = DEMAP_BITS[constellation]
+    for value in range(1 << bits):
+        b = [(value >> j) & 1 for j in range(bits)]
+        if constellation == BPSK:
+            level = (1 - 2 * b[0], 1 - 2 * b[0])
+        elif constellation == QPSK:
+            level = (1 - 2 * b[0], 1 - 2 * b[1])
+        elif constellation == QAM16:
+            level = ((1 - 2 * b[0]) * (2 - (1 - 2 * b[2])), (1 - 2 * b[1]) * (2 - (1 - 2 * b[3])))
+        else:
+            level = ((1 - 2 * b[0]) * (4 - (1 - 2 * b[2]) * (2 - (1 - 2 * b[4]))),
+                     (1 - 2 * b[1]) * (4 - (1 - 2 * b[3]) * (2 - (1 - 2 * b[5]))))
+        points.append((level, b))
+    return points
+
+
+def convergent(value, shift):
+    """rnd(value / 2^shift), ties to even."""
+    if shift == 0:
+        return value
+    result = value >> shift
+    rest = value - (result << shift)
+    half = 1 << (shift - 1)
+    if rest > half or (rest == half and result & 1):
+        result += 1
+    return result
+
+
+def demap_llrs(word, weight, amp, shift, constellation):
+    i, q = split(word)
+    weight = max(weight, 0)
+    llrs = []
+    for j in range(DEMAP_BITS[constellation]):
+        nearest = [None, None]
+        for (p_i, p_q), b in demap_points(constellation):
+            distance = (i - p_i * amp) ** 2 + (q - p_q * amp) ** 2
+            if nearest[b[j]] is None or distance < nearest[b[j]]:
+                nearest[b[j]] = distance
+        numerator = weight * (nearest[1] - nearest[0])
+        if numerator % (4 * amp):
+            raise SystemExit("cases: D1 - D0 not a multiple of 4a")
+        value = numerator // (4 * amp)
+        llrs.append(max(-127, min(127, convergent(value, shift))))
+    return llrs
+
+
+def demap_stores(a_words, b_words, amp, shift, weight, operand, per_step):
+    """S steps of one DEMAP as (open, words), the words that each step completes."""
+    constellation = operand & 3
+    bits = DEMAP_BITS[constellation]
+    stream = []
+    for n, word in enumerate(a_words):
+        w = weight if operand & DEMAP_WCONST else b_words[n] >> 16
+        stream.extend(demap_llrs(word, signed16(w), amp, shift, constellation))
+    stream.extend([0] * (-len(stream) % 4))
+    words = [sum((stream[4 * m + k] & 0xFF) << (8 * k) for k in range(4)) for m in range(len(stream) // 4)]
+    stores = []
+    length = len(a_words)
+    for start in range(0, length, per_step):
+        end = min(start + per_step, length)
+        first, last = bits * start // 4, (bits * end // 4 if end < length else len(words))
+        if last > first:
+            stores.append((not stores, words[first:last]))
+    return stores
+
+
+# ============================================================================
 # Case builder and model run
 # ============================================================================
 
@@ -174,6 +254,14 @@ class Cases:
                 chunk = words[start:start + group]
                 self.expected.append("store %d %d %s" % (
                     int(start == 0), len(chunk), " ".join("%08x" % w for w in chunk)))
+
+    def demap(self, a, b, operand, amp, shift, weight, log_e=2, interval=1, gap=12):
+        length = len(a)
+        self.lines.append("demap %d %d %04x" % (amp, shift, weight & 0xFFFF))
+        self.lines.append("op %d 0 0 %x %d %d 0 0 %d %d" % (OP_DEMAP, operand, log_e, interval, length, gap))
+        self.lines.extend("%08x %08x" % (a[n], b[n]) for n in range(length))
+        for opened, group in demap_stores(a, b, amp, shift, weight, operand, 1 << log_e):
+            self.expected.append("store %d %d %s" % (int(opened), len(group), " ".join("%08x" % w for w in group)))
 
     def read_fifo(self, reads):
         self.lines.append("fifo %d" % reads)
@@ -384,6 +472,102 @@ def randomized(cases, rng, count):
 
 
 # ============================================================================
+# Soft-bit demapper cases
+# ============================================================================
+
+
+def join_weight(weight):
+    return (weight & 0xFFFF) << 16
+
+
+def demap_directed(cases, rng):
+    # Every constellation at every rate, weights from B and constant, with
+    # counts that leave bytes of a word to the next step
+    for constellation in (BPSK, QPSK, QAM16, QAM64):
+        for log_e, interval in ((2, 1), (1, 1), (0, 1), (0, 2), (1, 4)):
+            if constellation == QAM64 and log_e == 2:
+                continue
+            length = rng.choice([2, 3, 5, 7, 9, 13])
+            amp = rng.randint(500, 6000)
+            a = words(rng, length, edge=0.2)
+            b = [join_weight(rng.randint(-2000, 32767)) for _ in range(length)]
+            cases.demap(a, b, constellation, amp, rng.randint(14, 22), 0, log_e=log_e, interval=interval)
+            cases.demap(a, b, constellation | DEMAP_WCONST, amp, rng.randint(14, 22), rng.randint(1, 32767),
+                        log_e=log_e, interval=interval)
+
+    # Every breakpoint of 16QAM and 64QAM in both parts and both signs, at
+    # the breakpoint and one either side. With a small amplitude, weight 1
+    # and shift 0 the LLR is the term itself.
+    for amp in (7, 16, 5461):
+        levels = []
+        for multiple in (0, 2, 4, 6):
+            for offset in (-1, 0, 1):
+                level = multiple * amp + offset
+                if 0 <= level <= 32767:
+                    levels.extend([level, -level])
+        levels.extend([32767, -32768])
+        symbols = [join(levels[n], levels[-1 - n]) for n in range(len(levels))]
+        symbols += [join(v, v) for v in levels]
+        for constellation in (QAM16, QAM64):
+            shift = 0 if amp < 100 else 9
+            cases.demap(symbols, [0] * len(symbols), constellation | DEMAP_WCONST, amp, shift, 1, log_e=1)
+            cases.demap(symbols, [join_weight(3000)] * len(symbols), constellation, amp, shift + 12, 0, log_e=1)
+
+    # Saturation at both ends, which never gives -128
+    big = [0x7FFF_7FFF, 0x8000_8000, 0x7FFF_8000, 0x8000_7FFF, 0x0001_FFFF]
+    for constellation in (BPSK, QPSK, QAM16, QAM64):
+        cases.demap(big * 2, [join_weight(32767)] * 10, constellation, 1, 0, 0, log_e=1)
+        cases.demap(big * 2, [0] * 10, constellation | DEMAP_WCONST, 32767, 31, 32767, log_e=1)
+
+    # Rounding ties: V of 3, 5, -3 and -5 halved, and a quarter of 6 and -6
+    ties = [join(3, 5), join(-3, -5), join(6, -6), join(1, -1)]
+    cases.demap(ties, [join_weight(1)] * 4, QPSK, 1, 1, 0)
+    cases.demap(ties, [join_weight(1)] * 4, QPSK, 1, 2, 0)
+    cases.demap(ties, [0] * 4, BPSK | DEMAP_WCONST, 1, 1, 1)
+
+    # Zero and negative weights count as zero, also the most negative one
+    weights = [join_weight(w) for w in (0, -1, -32768, 1, 32767, -2, 5, 0)]
+    for constellation in (BPSK, QPSK, QAM16, QAM64):
+        cases.demap(words(rng, 8), weights, constellation, 700, 12, 0, log_e=1)
+        cases.demap(words(rng, 4), [0] * 4, constellation | DEMAP_WCONST, 700, 12, 0x8000, log_e=1)
+        cases.demap(words(rng, 4), [0] * 4, constellation | DEMAP_WCONST, 700, 12, 0, log_e=1)
+
+    # Short operations back to back: each first step starts an empty packer,
+    # and each last step flushes its padded word
+    for constellation in (BPSK, QPSK, QAM16, QAM64):
+        for length in (2, 3, 5):
+            cases.demap(words(rng, length), words(rng, length), constellation, rng.randint(1, 32767),
+                        rng.randint(0, 31), 0, log_e=1 if constellation == QAM64 else rng.choice([0, 2]), gap=0)
+    cases.demap(words(rng, 7), [0] * 7, BPSK | DEMAP_WCONST, 3000, 16, 9000, log_e=0, interval=3, gap=0)
+    cases.demap(words(rng, 6), [0] * 6, QPSK | DEMAP_WCONST, 3000, 16, 9000, log_e=0, interval=16, gap=0)
+
+    # A long 64QAM run at its full rate and other operations around DEMAP
+    cases.demap(words(rng, 600, edge=0.05), words(rng, 600), QAM64, 4000, 23, 0, log_e=1)
+    cases.op(cmac.OP_CMUL, words(rng, 8), words(rng, 8), log_e=2, gap=2)
+    cases.demap(words(rng, 9), words(rng, 9), QAM16, 3000, 22, 0, log_e=2, gap=2)
+    cases.op(OP_BFLY4, words(rng, 8), words(rng, 8), stage=3, base=1, log_e=1, gap=2)
+    cases.demap(words(rng, 11), words(rng, 11), BPSK | DEMAP_WCONST, 3000, 22, 20000, log_e=2, gap=2)
+    cases.op(cmac.OP_CMAC, words(rng, 8), words(rng, 8), clear=True, period=4, post_shift=14, log_e=2, gap=2)
+    cases.demap(words(rng, 6), words(rng, 6), QPSK, 3000, 22, 0, log_e=2, gap=2)
+    cases.op(cmac.OP_SEARCH, words(rng, 8), log_e=2, gap=2)
+    cases.read_fifo(1)
+
+
+def demap_randomized(cases, rng, count):
+    for _ in range(count):
+        constellation = rng.choice([BPSK, QPSK, QAM16, QAM64])
+        operand = constellation | (DEMAP_WCONST if rng.random() < 0.3 else 0)
+        length = rng.choice([2, 3, 4, 5, 7, 8, 16, 33, 64, 101, 257])
+        log_e = rng.choice([0, 1] if constellation == QAM64 else [0, 1, 2])
+        interval = rng.choice([1, 2, 4, 8, 16]) if log_e == 0 and length < 40 else 1
+        amp = rng.choice([1, rng.randint(1, 32767), rng.randint(1000, 8000)])
+        shift = rng.choice([rng.randint(0, 31), rng.randint(16, 26)])
+        weights = [join_weight(rng.randint(-4000, 32767)) for _ in range(length)]
+        cases.demap(words(rng, length), weights, operand, amp, shift, rng.randint(-32768, 32767), log_e=log_e,
+                    interval=interval, gap=rng.choice([0, 2, 6]))
+
+
+# ============================================================================
 # Entry points
 # ============================================================================
 
@@ -393,6 +577,9 @@ def generate(out_dir, seed):
     cases = Cases()
     directed(cases, rng)
     randomized(cases, rng, 60)
+    demap_rng = random.Random(seed + 1000)
+    demap_directed(cases, demap_rng)
+    demap_randomized(cases, demap_rng, 40)
     out_dir.mkdir(parents=True, exist_ok=True)
     (out_dir / "cases.txt").write_text("\n".join(cases.lines) + "\n")
     (out_dir / "expected.txt").write_text("\n".join(cases.expected) + "\n")

@@ -10,6 +10,7 @@ rtl/vlsu/mbp_vlsu.sv
 rtl/cmac/mbp_cmac_twiddle.sv
 rtl/cmac/mbp_cmac_twiddle_triple.sv
 rtl/cmac/mbp_cmac_lane.sv
+rtl/cmac/mbp_cmac_demap.sv
 rtl/cmac/mbp_cmac_search.sv
 rtl/cmac/mbp_cmac_dump.sv
 rtl/cmac/mbp_cmac_fifo.sv

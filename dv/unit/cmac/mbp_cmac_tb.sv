@@ -70,6 +70,7 @@ module mbp_cmac_tb;
   logic        [                  MAC_LANES-1:0]               lane_mask;
   logic        [                  MAC_LANES-1:0][SAMPLE_W-1:0] lane_x;
   logic        [                  SUBBLOCKS-1:0][SAMPLE_W-1:0] lane_y;
+  logic        [                  SUBBLOCKS-1:0][    IQ_W-1:0] lane_cross;
   logic        [              BFLY_PER_STEP-1:0][SAMPLE_W-1:0] lane_bfly_a;
   logic        [mbp_cmac_pkg::TWIDDLE_READS-1:0][SAMPLE_W-1:0] twiddle;
   vstore_t                                                     load_store;
@@ -118,6 +119,7 @@ module mbp_cmac_tb;
       .lane_mask_o (lane_mask),
       .lane_a_o    (lane_x),
       .lane_b_o    (lane_y),
+      .lane_cross_o(lane_cross),
       .twiddle_i   (twiddle),
       .lane_c_o    (lane_bfly_a),
       .store_i     (load_store),
@@ -138,6 +140,7 @@ module mbp_cmac_tb;
       .lane_mask_i    (lane_mask),
       .lane_a_i       (lane_x),
       .lane_b_i       (lane_y),
+      .lane_cross_i   (lane_cross),
       .lane_bfly_a_i  (lane_bfly_a),
       .twiddle_o      (twiddle),
       .store_o        (store),
@@ -192,8 +195,11 @@ module mbp_cmac_tb;
     end
   endtask
 
-  logic [SAMPLE_W-1:0] words_a[MAX_LEN];
-  logic [SAMPLE_W-1:0] words_b[MAX_LEN];
+  logic [     SAMPLE_W-1:0] words_a           [MAX_LEN];
+  logic [     SAMPLE_W-1:0] words_b           [MAX_LEN];
+  logic [  DEMAP_AMP_W-1:0] demap_amp = '0;
+  logic [DEMAP_SHIFT_W-1:0] demap_shift = '0;
+  logic [         IQ_W-1:0] demap_weight = '0;
 
   task automatic run_op(input int unsigned kind, input logic conj, input logic clear,
                         input logic [XLEN-1:0] operand, input int unsigned log_e,
@@ -204,7 +210,9 @@ module mbp_cmac_tb;
     int unsigned phase;
     logic        dumped;
     logic        quad;
+    logic        demap;
     quad     = (kind == MAC_BFLY4);
+    demap    = (kind == MAC_DEMAP);
     per_step = quad ? 2 : 1 << log_e;
     index    = 0;
     phase    = 0;
@@ -235,9 +243,13 @@ module mbp_cmac_tb;
         feed.step.desc_a.span = SPAN_W'(2);
         feed.step.desc_b.span = SPAN_W'(2);
       end
-      feed.step.pc    = ITCM_AW'(index);
-      feed.step.store = (kind == MAC_CMUL) || (kind == MAC_BFLY) || (kind == MAC_COPY) || quad;
-      feed.step.use_b = (kind == MAC_CMAC) || (kind == MAC_CMUL) || (kind == MAC_BFLY) || quad;
+      feed.step.pc = ITCM_AW'(index);
+      feed.step.store = (kind == MAC_CMUL) || (kind == MAC_BFLY) || (kind == MAC_COPY) || quad || demap;
+      feed.step.use_b = (kind == MAC_CMAC) || (kind == MAC_CMUL) || (kind == MAC_BFLY) || quad ||
+                        (demap && !operand[VOPND_DEMAP_WCONST]);
+      feed.step.demap_amp = demap_amp;
+      feed.step.demap_shift = demap_shift;
+      feed.step.demap_weight = demap_weight;
       phase += count;
       if ((period != 0) && ((kind == MAC_CMAC) || (kind == MAC_MAG2)) && (phase == period)) begin
         feed.step.dump      = 1'b1;
@@ -316,6 +328,15 @@ module mbp_cmac_tb;
           end
           run_op(kind, conj[0], clear[0], operand, log_e, interval, period, post_shift, length);
           idle(gap);
+        end
+        "demap": begin
+          int unsigned amp;
+          int unsigned shift;
+          logic [IQ_W-1:0] weight;
+          void'($fscanf(cases, "%d %d %h", amp, shift, weight));
+          demap_amp    = DEMAP_AMP_W'(amp);
+          demap_shift  = DEMAP_SHIFT_W'(shift);
+          demap_weight = weight;
         end
         "fifo": begin
           int unsigned reads;
