@@ -28,6 +28,9 @@ end
 if (1) begin : top_irq_host
   `include "top_irq_host.svh"
 end
+if (1) begin : top_demap_reset
+  `include "top_demap_reset.svh"
+end
 if (1) begin : top_mac_core_reset
   `include "top_mac_core_reset.svh"
 end
@@ -48,6 +51,7 @@ task automatic listed_hook_configure();
     "top_dma_abort":      top_dma_abort.hook_configure();
     "top_dma_errors":     top_dma_errors.hook_configure();
     "top_dma_lists":      top_dma_lists.hook_configure();
+    "top_demap_reset":    top_demap_reset.hook_configure();
     "top_hard_reset":     top_hard_reset.hook_configure();
     "top_irq_bell":       top_irq_bell.hook_configure();
     "top_irq_host":       top_irq_host.hook_configure();
@@ -64,6 +68,7 @@ task automatic listed_hook_before_release();
     "top_dma_abort":      top_dma_abort.hook_before_release();
     "top_dma_errors":     top_dma_errors.hook_before_release();
     "top_dma_lists":      top_dma_lists.hook_before_release();
+    "top_demap_reset":    top_demap_reset.hook_before_release();
     "top_hard_reset":     top_hard_reset.hook_before_release();
     "top_irq_bell":       top_irq_bell.hook_before_release();
     "top_irq_host":       top_irq_host.hook_before_release();
@@ -80,6 +85,7 @@ task automatic listed_hook_running();
     "top_dma_abort":      top_dma_abort.hook_running();
     "top_dma_errors":     top_dma_errors.hook_running();
     "top_dma_lists":      top_dma_lists.hook_running();
+    "top_demap_reset":    top_demap_reset.hook_running();
     "top_hard_reset":     top_hard_reset.hook_running();
     "top_irq_bell":       top_irq_bell.hook_running();
     "top_irq_host":       top_irq_host.hook_running();
@@ -96,6 +102,7 @@ task automatic listed_hook_after_end();
     "top_dma_abort":      top_dma_abort.hook_after_end();
     "top_dma_errors":     top_dma_errors.hook_after_end();
     "top_dma_lists":      top_dma_lists.hook_after_end();
+    "top_demap_reset":    top_demap_reset.hook_after_end();
     "top_hard_reset":     top_hard_reset.hook_after_end();
     "top_irq_bell":       top_irq_bell.hook_after_end();
     "top_irq_host":       top_irq_host.hook_after_end();
