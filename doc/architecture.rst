@@ -199,6 +199,45 @@ last step. Its last element group is counted in s + L + 1 toward the start
 of any operation other than BFLY4. A paired stream is ``AMODE_PAIRED``, 3,
 in ``amode_e``, with log2 J in the span field.
 
+MAC cluster soft-bit demapper
+-----------------------------
+
+DEMAP is split between the sequencer and the datapath at the step record,
+as BFLY4 is. The sequencer issues the read steps of an ordinary element
+operation, with the rate taken from A and, for weights from B, from B, and
+at most two symbols a step at 64QAM. It latches ``DEMAP_SCALE`` and
+``DEMAP_WEIGHT`` into the record's ``demap_amp``, ``demap_shift`` and
+``demap_weight`` fields at the start. For the start rules every step holds
+the S bank and the S port 12 cycles after its decision cycle t, whether or
+not it completes a word, and the last step retires in t + 13. A countdown
+beside the BFLY4 one marks how far the retire of the last DEMAP lies ahead,
+and the decode marks operations that would retire within 7 to 10 cycles of
+their start, so that rule 5 is one compare of two registered bit vectors.
+
+The load path gives lane i the symbol x of element i and puts the weight
+w', the I part of B or the constant, with a negative value replaced by 0,
+into both parts of the lane's second operand. A cross register beside the
+first operand feeds the multiplier of x.I y.Q. It holds x.I for every other
+operation and the amplitude a for DEMAP, so the three products w' x.I,
+w' x.Q and w' a come from the existing multipliers without a select in
+front of them, and the sum stage completes each product alone. The
+fourth product is unused.
+
+The term network in ``mbp_cmac_demap`` has four term units a lane. In t+5
+it compares abs(x.I) and abs(x.Q) with 2a, 4a and 6a, and in t+6 it turns
+the regions and the constellation into one-hot row selects. In t+7 each
+unit adds four rows of shifted and possibly inverted products in two
+carry-save steps and a parallel-prefix adder, which gives V exactly in 34
+bits. At 64QAM the first two units of lanes 2 and 3 form bits 4 and 5 of the
+symbols of lanes 0 and 1. In t+8 V is shifted with its rounding flags, and
+in t+9 the bytes are saturated and put in stream order. In t+10 the packer
+appends them to the 0 to 3 bytes held from earlier steps, sends every
+complete word, and on the last step the padded last word too. The words
+leave through the store register in t+11 and are presented at the S port
+in t+12. Every data register of the network loads only for valid DEMAP
+data. A fault empties the stages and the packer, and symbols that still
+reach the lanes in the four cycles after it are dropped.
+
 Code generator
 ==============
 

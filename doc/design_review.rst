@@ -224,6 +224,26 @@ feature was built.
      - Low
      - The scaling by 1/6 is one constant multiply, the range is twice to a twelfth of the antenna rate, and lockstep channels on one bank store in consecutive cycles.
      - top_fe4_shared (stores of one index in four consecutive cycles), ``make synth`` of the front end
+   * - DR-27
+     - For QPSK with w = 1 the max-log value w (D1 - D0) is 120 for a = 3 and x.I = 10, 240 for x.I = 20 and 200 for a = 5 and x.I = 10, so it is not a fixed sum of w x.I and w a, and at 64QAM it reaches 51 bits.
+     - High
+     - The LLR is w (D1 - D0) / (4a), an exact integer because every level is an odd multiple of a. Each term is c1 w v + c2 w a with abs(c1) <= 4 and abs(c2) <= 12 and fits 34 bits, and a = 0 is a configuration error.
+     - test_demap (model self-tests of every term against the exhaustive search of demap_brute.py, a = 1 and 32767, every shift), top_demap_arith (a = 1 and a = 32767 with full-scale x and w, every breakpoint, saturation at both ends), mac_datapath (DEMAP cases against its own search), top_demap_fault (a = 0)
+   * - DR-28
+     - 3GPP BPSK points lie at plus and minus (a, a). For x = (-100, 300), a = 1000 and w = 1 the true LLR is positive, but a term in x.I alone is negative.
+     - High
+     - BPSK has the single term w x.I + w x.Q.
+     - top_demap_arith (that symbol, and BPSK symbols in every quadrant, against the exhaustive search and NumPy's nearest point)
+   * - DR-29
+     - The plan said retires stay in program order, but release 1.0 already lets a CMAC without dumps retire before an earlier CMUL. Enforcing program order would change release 1.0 cycles, and without a rule a younger operation can overtake a deep DEMAP, so a retire-counter poll hands over the LLR buffer too early.
+     - Medium
+     - Start rule 5, which holds a younger operation behind an unretired BFLY4, also holds it behind an unretired DEMAP. The specification no longer claims program order for other retires.
+     - top_demap_order (DEMAP followed at once by CMAC, MAG2, SEARCH and CMUL, DEMAP after and before BFLY4, six hand-overs to the DMA after a retire poll with every LLR word in the saved rows, 12 starts held by rule 5)
+   * - DR-30
+     - After a transform ends on a BFLY4 stage, the B stream stays PAIRED. A following DEMAP with a constant weight does not use B, but the plan faulted any PAIRED A or B.
+     - Low
+     - Only the A stream, and the B stream when it supplies the weight, are checked.
+     - top_demap_fault (PAIRED A and PAIRED B with B weights fault with cause CONFIG, PAIRED B with a constant weight runs), top_demap_arith (constant weight with B PAIRED)
    * - D-2
      - The planned slots of the resampler's two multipliers (first output in f+1, f+3, f+5, second in f+4, f+6, f+8) put two products on one multiplier when filter outputs arrive 7 cycles apart and the earlier completes two outputs.
      - Medium

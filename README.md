@@ -61,17 +61,20 @@ list holds no known data corruption or hang.
 
 ## Later work since release 1.0
 
-Two items of later work have been added after the release. Radix-4 and
+Three items of later work have been added after the release. Radix-4 and
 mixed-radix transforms on the MAC cluster add the BFLY4 operation and the
 paired stream mode. The four-antenna front end adds channels 2 and 3, a
 fractional resampler in every channel, banks shared between channels, a
-group control register and the guard index of the interrupt guard. Both are
+group control register and the guard index of the interrupt guard. The
+soft-bit demapper adds the DEMAP operation to the MAC cluster, which turns
+equalized symbols into 8-bit LLRs packed four to a word. All three are
 built to change no behaviour of release 1.0 apart from what the
 specification states for the guard index, which differs only while outputs
-wait in an output FIFO. Every test of the release passes on them. Their
-figures are given at the end of the results table. The other items of
-later work (a soft-bit demapper, SECDED on the banks and a third cluster for
-Doppler search) are not built.
+wait in an output FIFO, and for the encodings that DEMAP and its two
+configuration registers take. Every test of the release passes on them.
+Their figures are given at the end of the results table. The other items
+of later work (SECDED on the banks and a third cluster for Doppler search)
+are not built.
 
 ## Features
 
@@ -92,6 +95,11 @@ Doppler search) are not built.
 - Radix-4 butterflies (BFLY4), one per cycle with three twiddle reads a
   cycle, fed by paired streams from the address generators, for radix-4
   and mixed-radix transforms of 16 to 1,024 points, forward and inverse.
+- Soft-bit demapper (DEMAP) on the MAC cluster: max-log LLRs of BPSK,
+  QPSK, 16QAM and 64QAM symbols with the bit mappings of 3GPP TS 38.211,
+  exact before a single convergent rounding, weights per symbol from a
+  stream or a constant, 4 symbols per cycle (2 at 64QAM), packed into
+  bytes across steps.
 - Code generator: 8 contexts of two 25-bit LFSRs in Galois or Fibonacci
   form combined as Gold codes with I and Q masks, OVSF codes for SF 4 to
   512, phase loads and phase jumps that land on a known element, 4 chips
