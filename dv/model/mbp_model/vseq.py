@@ -291,9 +291,9 @@ class AluCluster(ClusterPort):
         self.operations.append(operation)
         entry.start = operation.start
 
-        # A fault in the push cycle or before the start drops the entry
+        # A fault in the push cycle or up to the start drops the entry
         for fault in self.faults:
-            if entry.cycle <= fault["cut"] < operation.start:
+            if entry.cycle <= fault["cut"] <= operation.start:
                 operation.dropped_at = fault["cut"]
                 entry.start = None
                 return
@@ -381,8 +381,10 @@ class AluCluster(ClusterPort):
         self.faults.append({"cut": cut, "visible": visible, "cause": cause, "pc": operation.entry.pc, "cleared": None})
         if self.raise_event:
             self.raise_event(self.FAULT_EVENT, visible)
+        # An entry due to start in F is emptied with the queue as well, because
+        # only the operation whose configuration error is the fault starts in F.
         for item in self.operations:
-            if item.dropped_at is None and item.start is not None and item.start > cut:
+            if item.dropped_at is None and item.start is not None and item.start >= cut and item is not operation:
                 item.dropped_at = cut
                 item.entry.start = None
             elif item.dropped_at is None and not item.finished and not item.is_config:

@@ -600,6 +600,55 @@ class Faults(Bench):
         self.assertIsNotNone(search.dropped_at)
         self.assertEqual(self.cluster.retires, [])
 
+    def test_held_operation_due_in_fault_cycle(self):
+        # A CMAC held until s + 21 by a DEMAP of 16 steps, and a refused S
+        # step in s + 19 that faults in exactly that cycle. The CMAC must not
+        # start, so its CLR leaves the accumulators of the first CMAC alone.
+        self.fill(3, [word(100, 0)] * 4)
+        self.fill(4, [word(3, 0)] * 4)
+        self.config(CFG_A0, desc0(0, 3))
+        self.config(CFG_B0, desc0(0, 4))
+        self.op(cmac.OP_CMAC, 4)
+        self.cycle += 20
+        self.streams()
+        self.config(CFG_A0, desc0(0, 0))
+        operation = self.op(cmac.OP_DEMAP, 64, demap.QAM16 | demap.WEIGHT_CONST)
+        self.config(CFG_A0, desc0(0, 3))
+        self.config(CFG_B0, desc0(0, 4))
+        held = self.op(cmac.OP_CMAC, 4, mods=cmac.MOD_CLR)
+        s = operation.start
+        self.assertEqual((held.start, held.held_behind), (s + 21, cmac.OP_DEMAP))
+        self.refuse(2, s + 19)
+        self.finish()
+        self.assertEqual(self.cluster.faults[0]["cut"], held.start)
+        self.assertEqual(held.dropped_at, held.start)
+        self.assertIsNone(held.entry.start)
+        self.assertEqual(self.cluster.accumulators.values[:4], [(300, 0)] * 4)
+        self.assertFalse(self.cluster.busy(s + 22))
+
+    def test_configuration_write_due_in_fault_cycle(self):
+        # A write pushed in F - 1 would start in F, so it is emptied with the
+        # queue, whether the refusal is found before the push or after it
+        for known in (False, True):
+            with self.subTest(known=known):
+                self.setUp()
+                self.fill(0, [word(1000, -1000)] * 8)
+                self.streams()
+                operation = self.op(cmac.OP_DEMAP, 8, demap.QPSK | demap.WEIGHT_CONST)
+                s = operation.start
+                self.refuse(0, s + 2)
+                self.cycle = s + 3
+                if known:
+                    self.cluster.resolve(self.cycle)
+                    self.assertEqual(len(self.cluster.faults), 1)
+                self.config(CFG_WEIGHT, 0x0200)
+                self.finish()
+                write = self.cluster.operations[-1]
+                self.assertEqual(self.cluster.faults[0]["cut"], s + 4)
+                self.assertEqual(write.dropped_at, s + 4)
+                self.assertFalse(self.cluster.dropped(write.entry))
+                self.assertEqual(self.cluster.configuration()[CFG_WEIGHT], 0x0100)
+
 
 class Decode(unittest.TestCase):
     @staticmethod
