@@ -37,6 +37,7 @@ module mbp_vlsu_pair
     output logic [MAC_LANES-1:0][SAMPLE_W-1:0]             mac_a_o,
     output logic [1:0][SUBBLOCKS-1:0][SAMPLE_W-1:0]        lane_b_o,
     output logic [1:0][BFLY_PER_STEP-1:0][SAMPLE_W-1:0]    lane_c_o,
+    output logic [1:0][SUBBLOCKS-1:0][IQ_W-1:0]            lane_cross_o,
     output logic                   [1:0]                   refused_o,
     output logic [1:0][ITCM_AW-1:0]                        refused_pc_o,
     output logic                   [1:0]                   reads_left_o
@@ -73,7 +74,7 @@ module mbp_vlsu_pair
       .clk_i(clk_i), .rst_ni(rst_ni), .step_i(step_i[0]), .flush_i(flush_i[0]), .halt_i(halt_i[0]),
       .port_a(pa[0]), .port_b(pb[0]), .port_s(ps[0]), .code(pc), .lane_valid_o(lane_valid_o[0]),
       .lane_step_o(lane_step_o[0]), .lane_codes_o(lane_codes_o[0]), .lane_mask_o(alu_mask_o), .lane_a_o(alu_a_o),
-      .lane_b_o(lane_b_o[0]), .twiddle_i(twiddle_i), .lane_c_o(lane_c_o[0]), .store_i(store_i[0]),
+      .lane_b_o(lane_b_o[0]), .lane_cross_o(lane_cross_o[0]), .twiddle_i(twiddle_i), .lane_c_o(lane_c_o[0]), .store_i(store_i[0]),
       .refused_o(refused_o[0]), .refused_pc_o(refused_pc_o[0]), .reads_left_o(reads_left_o[0]));
 
   `MBP_VLSU_UNDER_TEST #(
@@ -84,6 +85,6 @@ module mbp_vlsu_pair
       .clk_i(clk_i), .rst_ni(rst_ni), .step_i(step_i[1]), .flush_i(flush_i[1]), .halt_i(halt_i[1]),
       .port_a(pa[1]), .port_b(pb[1]), .port_s(ps[1]), .code(no_code), .lane_valid_o(lane_valid_o[1]),
       .lane_step_o(lane_step_o[1]), .lane_codes_o(lane_codes_o[1]), .lane_mask_o(mac_mask_o), .lane_a_o(mac_a_o),
-      .lane_b_o(lane_b_o[1]), .twiddle_i(twiddle_i), .lane_c_o(lane_c_o[1]), .store_i(store_i[1]),
+      .lane_b_o(lane_b_o[1]), .lane_cross_o(lane_cross_o[1]), .twiddle_i(twiddle_i), .lane_c_o(lane_c_o[1]), .store_i(store_i[1]),
       .refused_o(refused_o[1]), .refused_pc_o(refused_pc_o[1]), .reads_left_o(reads_left_o[1]));
 endmodule
