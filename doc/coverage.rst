@@ -272,6 +272,81 @@ again, and its lists of tests were not copied into the table.
    * - ``cover_paired_bank_end``
      - A step of two elements of a PAIRED stream reads offset 4,095 and then offset 0
      - ``top_mac_bfly4_edge``, ``xbar``, ``top_mac_bfly4_random_2``
+   * - ``cover_demap_bpsk``
+     - The demapper takes a step of a DEMAP of BPSK symbols
+     - ``top_demap_arith``, ``top_demap_long``, ``top_demap_rate`` and 4 more
+   * - ``cover_demap_qpsk``
+     - The same for QPSK
+     - ``top_demap_arith``, ``top_demap_long``, ``top_demap_rate`` and 4 more
+   * - ``cover_demap_qam16``
+     - The same for 16QAM
+     - ``top_demap_arith``, ``top_demap_long``, ``top_demap_rate`` and 5 more
+   * - ``cover_demap_qam64``
+     - The same for 64QAM
+     - ``top_demap_arith``, ``top_demap_long``, ``top_demap_rate`` and 5 more
+   * - ``cover_demap_weight_b``
+     - A DEMAP that takes its weights from the I parts of B starts without a configuration error
+     - ``top_demap_arith``, ``top_demap_long``, ``top_demap_rate`` and 4 more
+   * - ``cover_demap_weight_const``
+     - The same for a DEMAP with the constant weight of ``DEMAP_WEIGHT``
+     - ``top_demap_arith``, ``top_demap_long``, ``top_demap_rate`` and 3 more
+   * - ``cover_demap_lane_weight_b``
+     - The demapper takes a step whose weights come from B
+     - ``top_demap_arith``, ``top_demap_long``, ``top_demap_rate`` and 5 more
+   * - ``cover_demap_lane_weight_const``
+     - The demapper takes a step with the constant weight
+     - ``top_demap_arith``, ``top_demap_long``, ``top_demap_rate`` and 4 more
+   * - ``cover_demap_weight_zero``
+     - The demapper takes a step with a constant weight of 0
+     - ``top_demap_arith``, ``top_demap_reset``, ``mac_datapath``
+   * - ``cover_demap_weight_negative``
+     - The demapper takes a step with a negative constant weight, which counts as 0
+     - ``top_demap_arith``, ``mac_datapath``
+   * - ``cover_demap_weight_b_zero``
+     - The load path passes a step with weights from B to the MAC lanes, and the weight of its first symbol is 0
+     - ``top_demap_arith``, ``top_demap_long``, ``top_demap_rate`` and 1 more
+   * - ``cover_demap_weight_b_negative``
+     - The same with a negative weight, which the load path replaces by 0
+     - ``top_demap_arith``, ``top_demap_rate``, ``top_demap_order`` and 3 more
+   * - ``cover_demap_qam16_i_inner`` to ``cover_demap_qam16_q_outer``
+     - The 16QAM term g of the I or Q part takes its inner piece, abs(v) at most 2a, or its outer piece, one point for each part and piece
+     - ``top_demap_arith``, ``top_demap_long``, ``top_demap_rate`` and 5 more, for each point
+   * - ``cover_demap_qam64_i_f1`` to ``cover_demap_qam64_q_k2``
+     - A 64QAM term of the I or Q part takes one of the pieces of f (1 to 4), h (1 to 3) or k (1 and 2), counted from the smallest abs(v), one point for each part and piece
+     - ``top_demap_arith``, ``top_demap_long``, ``top_demap_rate`` and 5 more, for each point
+   * - ``cover_demap_saturate_high``
+     - An LLR of a DEMAP step has V / 2^sh of 128 or more, so it saturates at 127 whatever the rounding
+     - ``top_demap_arith``, ``top_demap_long``, ``top_demap_rate`` and 2 more
+   * - ``cover_demap_saturate_low``
+     - The same with V / 2^sh below -128, which gives -127
+     - ``top_demap_arith``, ``top_demap_long``, ``top_demap_rate`` and 2 more
+   * - ``cover_demap_padded_word``
+     - The last S word of a DEMAP whose byte count is not a multiple of 4 is packed, with zero bytes after the last LLR
+     - ``top_demap_arith``, ``top_demap_rate``, ``top_demap_order`` and 2 more
+   * - ``cover_demap_err_amp_zero``
+     - A DEMAP faults at its start with an amplitude of 0 in ``DEMAP_SCALE`` as its only demapper error
+     - ``top_demap_fault``, ``top_demap_reset``
+   * - ``cover_demap_err_s_mode``
+     - The same with an S stream that is neither LINEAR nor CIRC
+     - ``top_demap_fault``
+   * - ``cover_demap_err_s_stride``
+     - The same with a LINEAR or CIRC S stream whose stride is not 1
+     - ``top_demap_fault``
+   * - ``cover_demap_err_a_paired``
+     - The same with a PAIRED A stream
+     - ``top_demap_fault``
+   * - ``cover_demap_err_b_paired``
+     - The same with a PAIRED B stream that supplies the weights
+     - ``top_demap_fault``
+   * - ``cover_demap_const_b_paired``
+     - A DEMAP with the constant weight starts without a configuration error while its B stream is PAIRED
+     - ``top_demap_arith``, ``top_demap_fault``
+   * - ``cover_demap_fault_cut``
+     - A cluster fault arrives while a DEMAP still has steps to issue or S words to store
+     - ``top_demap_fault``
+   * - ``cover_demap_hold``
+     - Rule 5 of the start rules alone holds the next operation, which waits for the retire of a DEMAP
+     - ``top_demap_order``, ``top_demap_fault``
    * - ``cover_ctx_write_running``
      - A context register write is applied to a context in a cycle in which a step of the running operation advances it
      - ``top_cgen_jump``, ``cgen_jump``
@@ -300,7 +375,7 @@ once for all channels. Their rows name the tests that hit them in one
 passed and all eight points were hit. That run used the RTL and tests
 before they were committed.
 
-The table holds 77 points. The rows of the eleven points added or changed
+The table holds 122 points. The rows of the eleven points added or changed
 after the run under Results (``cover_circ_wrap``,
 ``cover_trig_at_job_end``, ``cover_jump_mid_vector``, the four
 ``cover_fir_store`` points, ``cover_own_ctl_host``, ``cover_fire_at_wfi``,
@@ -325,6 +400,22 @@ twelve tests ``top_mac_fft4``, ``top_mac_fft4_sizes``,
 ``top_mac_bfly4_random_1``, ``top_mac_bfly4_random_2``,
 ``top_mac_paired_cont`` and ``xbar``, in which all 26 seeds passed, and
 their rows name the tests of that run that hit them.
+
+The 45 points of the soft-bit demapper, from ``cover_demap_bpsk`` to
+``cover_demap_hold``, were all hit in one ``make coverage`` run of only the
+eight tests ``mac_datapath``, ``top_demap_arith``, ``top_demap_long``,
+``top_demap_rate``, ``top_demap_order``, ``top_demap_fault``,
+``top_demap_reset`` and ``top_demap_chain`` on the RTL and tests of commit
+``9917f2a``. All 17 seeds passed (seeds 1 to 3 of ``mac_datapath`` and
+seeds 1 and 2 of each other test). Their rows name the tests of that run
+that hit them. The points of the weight sources at the start, the
+configuration errors, the fault and the hold are bound to the sequencer,
+which the MAC datapath testbench does not contain.
+
+After that run the first point of f was narrowed. It had also counted the
+third piece of f (3y - 6a), which takes w'v through the same row select as
+the first piece and adds a second row for 2y, and it now excludes that
+row. The narrowed point was hit in the full run under Results.
 
 Results
 =======

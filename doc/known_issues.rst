@@ -19,7 +19,13 @@ found by a test, a probe or by reading the design, each with its reason.
    * - Item
      - Reason
    * - Later work not yet built
-     - The soft-bit demapper, SECDED on the banks and the third cluster for Doppler search, items of later work in the requirements, are not built. Radix-4 and mixed-radix transforms and the four-antenna front end with its fractional resampler are built
+     - SECDED on the banks and the third cluster for Doppler search, items of later work in the requirements, are not built. Radix-4 and mixed-radix transforms, the four-antenna front end with its fractional resampler and the soft-bit demapper are built
+   * - DEMAP at step intervals above one cycle is not reached
+     - Every MAC stream allows at least one element a cycle and DEMAP has no dump pacing, so a DEMAP always runs with a step interval k of 1, and so does every MAC operation, whose dump pacing is always met at one element a cycle. The specification's DEMAP cycles for k > 1 and the sequencer's rule-5 bits for operations with k > 1 are therefore never exercised at the top level. The model handles any k, and a model self-test forces k > 1. Mutant M075, on the branch of those bits for k = 2, is proved equivalent for this reason
+   * - A hand-over behind a DEMAP cannot show a missing rule 5 by its data alone
+     - A younger operation without stores retires at most 4 cycles before a DEMAP without start rule 5, but a retire-counter poll, its reaction and the two-cycle ownership hand-over take longer, so the words saved by the DMA would still be complete. ``top_demap_order`` catches a missing rule 5 through the retire-log comparison with the model and the count of held starts (``demap_held``), and mutant M077, which removes the hold, is killed that way
+   * - DEMAP keeps the dump-period check
+     - A ``POST`` period above 4096 is a configuration error of every operation, so it faults a DEMAP too, although DEMAP never dumps. The specification keeps the rule to treat every operation alike
    * - Synthesis margins move from run to run
      - ``make synth`` and ``make synth SYNTH_BUILD=min`` meet 2.713 ns in every unit at commit ``e33cf69`` (worst slack +60.0 ps and +129.6 ps) and on the block with BFLY4 at ``bea01db`` (+185.9 ps and +116.5 ps). Synthesis gives the same netlist for the same inputs, but a change in one unit moves the margins of others by up to about 250 ps. During the BFLY4 closure the controller, the ALU and MAC sequencers and the front end each missed in one run (worst -106.6 ps) on paths through unbuffered enables of 75 to 122 loads, and five changes without effect at the ports closed them (Marbach-BBP Implementation, section Radix-4 Datapath). A maximum fan-out in the constraints made the front end miss by up to 257.6 ps and was not taken. The next change of any unit can bring such a miss back. The layouts, which buffer every net, are the figures that count
    * - The release whole-block layout misses the slew check and is not proved equal

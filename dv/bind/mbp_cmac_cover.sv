@@ -135,7 +135,7 @@ module mbp_cmac_cover
         end
         if (demap_ctl_valid_i && own.used && demap_ctl_const_i == DEMAP_QAM64) begin
           if (l < HALF_LANES) begin
-            f_1[p] |= own.part[0];
+            f_1[p] |= own.part[0] && !own.part_twice;
             f_2[p] |= own.part[1];
             f_3[p] |= own.part_twice;
             f_4[p] |= own.part[2];
