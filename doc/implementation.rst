@@ -1438,6 +1438,103 @@ the memory images equal to the model's and every output known after reset.
 The resampler is not part of a gate-level test, because the tests that run
 it compare the buffer stores through internal names.
 
+Soft-Bit Demapper
+=================
+
+The soft-bit demapper adds the term network and byte packer of
+``mbp_cmac_demap``, a cross-operand register per lane in the MAC load path,
+the sum stage's separate products in the lanes, and the DEMAP decode, rate,
+depth and rule-5 countdown in the MAC sequencer. The first version of the
+term network missed 2.713 ns by 353 ps in ``mbp_cmac`` alone, on the term
+add, which rippled through half of its width behind a select of high
+fan-out in front of the row mux. The add is now a parallel-prefix add, and
+the choice of the lane that serves bits 4 and 5 at 64QAM is folded into the
+one-hot row selects, which left the term path 317.0 ps inside the clock in
+the whole block.
+
+The table below gives ``make synth`` and ``make synth SYNTH_BUILD=min`` on
+commit ``29dc82f``, whose RTL is that of the demapper.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 55 45
+
+   * - Figure
+     - Demapper (``29dc82f``)
+   * - Cells and registers, default build
+     - 463,621 and 67,397
+   * - Worst slack, default build, failing endpoints
+     - +87.3 ps (ALU sequencer), 0
+   * - ``mbp_cmac`` cells, registers, area and worst slack
+     - 49,122, 5,164, 6,558.9 um2, +165.7 ps (dump sum)
+   * - Worst slack of a demapper path, default build
+     - +317.0 ps (row selects to the term register)
+   * - MAC sequencer and MAC load path, worst slack
+     - +461.2 ps and +403.2 ps
+   * - Worst slack, minimal build, failing endpoints
+     - +61.0 ps (MAC sequencer), 0
+
+The units that the demapper changed were laid out by ``make pnr`` on the
+same RTL and checked by ``make lec``, as the table below gives.
+``mbp_mac_cluster`` holds the MAC sequencer, load path and datapath, and
+``mbp_alu_cluster`` holds the sequencer and load path that the ALU cluster
+shares with the MAC cluster. ``mbp_ctl`` holds the instruction checks.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 14 14 14 14 14
+
+   * - Unit
+     - Instances
+     - Setup (WC)
+     - Hold
+     - Router DRC, unrouted
+     - Slew, cap, fan-out
+     - Equivalence
+   * - ``mbp_mac_cluster``
+     - 68,464
+     - +154.6 ps
+     - +17.1 ps
+     - 0, 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_cmac``
+     - 57,186
+     - +95.5 ps
+     - +19.4 ps
+     - 0, 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_ctl``
+     - 26,462
+     - +136.2 ps
+     - +30.2 ps
+     - 0, 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_alu_cluster``
+     - 78,271
+     - +246.2 ps
+     - +13.4 ps
+     - 0, 0
+     - 0
+     - pass (exit 0)
+
+The whole default build was laid out as one block on the same RTL by
+``make pnr PNR_UNIT=mbp_top PNR_CORES=3``, with the settings and hooks of
+the earlier whole-block runs. It has 528,344 instances and 152 macros, and
+it passes every check of ``make pnr``, with setup +11.2 ps at the slow
+corner, hold +21.7 ps at the fast corner, no pin over the slew,
+capacitance or fan-out limit, no router DRC violation and no unrouted net.
+``make lec PNR_UNIT=mbp_top LEC_WALL=5400`` proved the routed netlist
+equal to the RTL (exit 0) after about 24 minutes, with the macros compared
+at their pins.
+
+The synthesized netlist of the default build ran ``top_demap_arith`` and
+``top_demap_chain``, added to the gate-level list, with ``make gls``. Both
+pass, with the memory images equal to the model's, every LLR equal to the
+exhaustive search and every output known after reset.
+
 Misses
 ======
 
