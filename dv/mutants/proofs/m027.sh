@@ -26,7 +26,7 @@ sed 's/^module mbp_cmac$/module mbp_cmac_m027/' "${tree}/rtl/cmac/mbp_cmac.sv" >
 # pair is matched by name and the logic between them is compared.
 packages="${root}/rtl/pkg/mbp_pkg.sv ${root}/rtl/vseq/mbp_vseq_pkg.sv ${root}/rtl/cmac/mbp_cmac_pkg.sv"
 parts=""
-for part in lane search dump fifo twiddle twiddle_triple; do
+for part in lane demap search dump fifo twiddle twiddle_triple; do
   parts="${parts} ${root}/rtl/cmac/mbp_cmac_${part}.sv"
 done
 cat > "${work}/m027.ys" << YOSYS
