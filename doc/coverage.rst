@@ -448,6 +448,21 @@ arms stayed unhit (``mbp_cmac_twiddle.sv`` 528 and
 of its index. The whole of ``make coverage`` was not run again after the
 split.
 
+With the soft-bit demapper, the same stage in a run of ``.ci/run`` on a
+clean clone of commit ``ce5b383`` passed all 316 seeds and hit all 122
+cover points, with 99.7% of lines (5,003 of 5,018) and 99.3% of branches
+(5,608 of 5,645), and the gate was met. ``cmac`` reached 99.4% of lines
+(1,439 of 1,448) and 98.8% of branches (1,545 of 1,564). Its largest hole
+is the BPSK arm of the demapper's ``term_used`` function (5 points), which
+is counted as never run although ``cover_demap_bpsk`` shows BPSK steps in
+the term network. The simulator shows the same for lines of other
+functions, such as the lanes' rounding functions, and the cause was not
+examined further. The branch for a step interval of 2 in the
+sequencer's decode (2 points) cannot be reached in the MAC cluster, as the
+known issues state. In that run the coverage stage took 28 minutes and the
+whole of ``.ci/run`` 29.2 minutes, while the equivalence check of the
+whole-block layout ran beside it.
+
 The following table gives the figures per unit after the exclusions, from
 the release run.
 
