@@ -1748,7 +1748,7 @@ half to even), and sat16 saturates each part to -32768 to 32767.
 The accumulators saturate to -2^39 to 2^39 - 1 per part, and a saturating
 update sets bit j of ``VSEQ_ACC_OVF`` for lane j. CLR clears all four
 accumulators in cycle s + 7, so that the first update of the operation adds
-to zero. CLR has no effect on CMUL, SEARCH, BFLY, COPY and BFLY4.
+to zero. CLR has no effect on CMUL, SEARCH, BFLY, COPY, BFLY4 and DEMAP.
 
 A MAC dump at the end of a period sums the four lane accumulators (42 bits
 per part), shifts the sum right by the ``POST`` shift with convergent
