@@ -449,7 +449,7 @@ of its index. The whole of ``make coverage`` was not run again after the
 split.
 
 With the soft-bit demapper, the same stage in a run of ``.ci/run`` on a
-clean clone of commit ``ce5b383`` passed all 316 seeds and hit all 122
+clean clone of commit ``6a32e28`` passed all 320 seeds and hit all 122
 cover points, with 99.7% of lines (5,003 of 5,018) and 99.3% of branches
 (5,608 of 5,645), and the gate was met. ``cmac`` reached 99.4% of lines
 (1,439 of 1,448) and 98.8% of branches (1,545 of 1,564). Its largest hole
@@ -459,9 +459,8 @@ the term network. The simulator shows the same for lines of other
 functions, such as the lanes' rounding functions, and the cause was not
 examined further. The branch for a step interval of 2 in the
 sequencer's decode (2 points) cannot be reached in the MAC cluster, as the
-known issues state. In that run the coverage stage took 28 minutes and the
-whole of ``.ci/run`` 29.2 minutes, while the equivalence check of the
-whole-block layout ran beside it.
+known issues state. In that run the coverage stage took 27 minutes and the
+whole of ``.ci/run`` 27.8 minutes.
 
 The following table gives the figures per unit after the exclusions, from
 the release run.

@@ -234,14 +234,14 @@ also holds its constraints and layout settings.
 | Synthesized netlist with four channels (later work) | `top_fe4_fir` and `top_dfe_fir` pass, every output known after reset | `make gls GLS_TESTS="top_fe4_fir top_dfe_fir"` on commit f72421f |
 | Layout with four channels (later work) | `mbp_dfe` whole (193,236 instances), `mbp_dfe_chan`, `mbp_evt` and `mbp_xbar` routed with no violation and positive setup and hold at both corners (worst setup +14.2 ps, `mbp_xbar`), each proved equal to its RTL. `mbp_dfe_chan` laid out again on commit 9f97292, the final RTL, and proved equal (setup +48.0 ps, hold +15.6 ps) | `make pnr`, `make lec` on commit f72421f |
 | Layout of the whole block with four channels (later work) | 508,936 instances routed with no DRC, slew, capacitance or fan-out violation, setup +6.8 ps, hold +13.4 ps. Proved equal to its RTL (exit 0) | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` on commit f72421f |
-| Soft-bit demapper (later work) | every LLR equal to the max-log value of an exhaustive search over every constellation point in exact integers, and the sign of every nonzero LLR equal to NumPy's nearest-point decision: 106 operations over BPSK, QPSK, 16QAM and 64QAM (every breakpoint and quadrant, weights of every sign, a = 1 and 32767 with full-scale x and w, saturation at both ends), 4,096 symbols of BPSK, QPSK and 16QAM and 2,730 of 64QAM, and a receive chain of CMUL, MAG2, DEMAP and a DMA save. Bit-exact and retire-exact against the model | `make test` (`top_demap_arith`, `top_demap_long`, `top_demap_chain`), run of `.ci/run` on a clean clone of commit ce5b383 |
+| Soft-bit demapper (later work) | every LLR equal to the max-log value of an exhaustive search over every constellation point in exact integers, and the sign of every nonzero LLR equal to NumPy's nearest-point decision: 106 operations over BPSK, QPSK, 16QAM and 64QAM (every breakpoint and quadrant, weights of every sign, a = 1 and 32767 with full-scale x and w, saturation at both ends), 4,096 symbols of BPSK, QPSK and 16QAM and 2,730 of 64QAM, and a receive chain of CMUL, MAG2, DEMAP and a DMA save. Bit-exact and retire-exact against the model | `make test` (`top_demap_arith`, `top_demap_long`, `top_demap_chain`), run of `.ci/run` on a clean clone of commit 6a32e28 |
 | Demapper throughput (later work) | 1,200 16QAM symbols in 312 cycles from start to retire, against 300 plus the stated fill of 12. Every constellation at 4 symbols a cycle (64QAM at 2) and A and B strides of 2 and 4 at 2 and 1 symbols a cycle, each equal to the specification's cycle count | `make test` (`top_demap_rate`), same run |
-| Demapper ordering and faults (later work) | 12 starts held behind a DEMAP by start rule 5, six hand-overs of the LLR bank to the DMA after a retire poll with every word saved, 14 configuration errors with their PC and no store, refused steps in mid-operation, a constant weight beside a PAIRED B stream, and a core reset in mid-operation | `make test` (`top_demap_order`, `top_demap_fault`, `top_demap_reset`), same run |
-| Tests with the demapper (later work) | 316 runs pass (164 of them from random registers), none fail, and the model's 191 self-tests pass | `make test`, same run |
-| Mutants with the demapper (later work) | 75 rows: 64 killed, 10 proved equivalent, 1 waived. 14 rows drawn on the lines that the demapper added or changed: 10 killed, 4 proved equivalent (two loop bounds past an array's end, a compare that rewrites a value with itself, and a branch for a step interval that the MAC cluster never uses). In that run the proof of M027 failed because its script did not read the new demapper module. The script was corrected in the next commit, and every proved row passed again | `make mutants`, same run |
+| Demapper ordering and faults (later work) | 12 starts held behind a DEMAP by start rule 5, six hand-overs of the LLR bank to the DMA after a retire poll with every word saved, 14 configuration errors with their PC and no store, refused steps in mid-operation, a constant weight beside a PAIRED B stream, a core reset in mid-operation, CONJ and CLR without effect, illegal modifier bits trapped, and DEMAP in the build without the butterfly | `make test` (`top_demap_order`, `top_demap_fault`, `top_demap_reset`, `top_demap_mods`, `top_demap_nobfly`), same run |
+| Tests with the demapper (later work) | 320 runs pass (166 of them from random registers), none fail, and the model's 191 self-tests pass | `make test`, same run |
+| Mutants with the demapper (later work) | 75 rows: 64 killed, 10 proved equivalent, 1 waived. 14 rows drawn on the lines that the demapper added or changed: 10 killed, 4 proved equivalent (two loop bounds past an array's end, a compare that rewrites a value with itself, and a branch for a step interval that the MAC cluster never uses). The proof of the older row M027 now reads the new demapper module beside the other MAC parts | `make mutants`, same run |
 | Coverage with the demapper (later work) | 99.7% of lines, 99.3% of branches (target 90%), 122 of 122 cover points hit | `make coverage`, same run |
 | Formal proofs with the demapper (later work) | all 8 tasks pass, unbounded | `make formal`, same run |
-| Full CI run with the demapper (later work) | 29.2 minutes, every stage passed except the mutant stage, which failed on the proof script of M027 named above | `.ci/run`, same run |
+| Full CI run with the demapper (later work) | 27.8 minutes with every stage passed | `.ci/run`, same run |
 | Synthesis with the demapper (later work) | default build +87.3 ps, minimal build +61.0 ps, every unit met. Worst demapper path +317.0 ps | `make synth` on commit 29dc82f |
 | Synthesized netlist with the demapper (later work) | `top_demap_arith` and `top_demap_chain` pass, every output known after reset | `make gls GLS_TESTS="top_demap_arith top_demap_chain"` on commit 29dc82f |
 | Layout with the demapper (later work) | `mbp_mac_cluster`, `mbp_cmac`, `mbp_ctl` and `mbp_alu_cluster` routed with no violation and positive setup and hold at both corners (worst setup +95.5 ps, `mbp_cmac`), each proved equal to its RTL | `make pnr`, `make lec` on commit 29dc82f |
