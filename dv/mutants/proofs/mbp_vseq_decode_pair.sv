@@ -1,8 +1,8 @@
 // ============================================================================
-// m074_decode.sv  Head decode of both clusters side by side
+// mbp_vseq_decode_pair.sv  Head decode of both clusters side by side
 // ============================================================================
 
-module m074_decode
+module vseq_decode_pair
   import mbp_pkg::*;
   import mbp_vseq_pkg::*;
 (
