@@ -2037,9 +2037,9 @@ of its butterflies whose results would be presented after F, and the BFLY4
 retires only when s + L + 11 is at or before F+1. A DEMAP likewise stores
 none of its words that would be presented after F, drops the bytes of a
 word not yet complete, and retires only when s + 13 + (G-1) k is at or
-before F+1. An operation held at
-start by rule 5 of `Queue and start`_ has not started, so a fault empties it
-with the queue.
+before F+1. An operation held at start by rule 5 of `Queue and start`_ has
+not started, so a fault empties it with the queue. A BFLY4 or DEMAP that
+the fault keeps from retiring holds no later operation under rule 5.
 
 ``VSEQ_CTRL.CLEAR`` clears the fault.
 
