@@ -133,25 +133,7 @@
         beqz    t1, 1b
         lw      t1, 0(t0)
         EXPECT  t1, STATUS_REFUSED, 0x300 + \out
-        li      t0, MBP_VSEQ_FAULT_PC(MBP_VMAC_BASE)
-        lw      t1, 0(t0)
-        li      t0, MBP_VSEQ_CTRL(MBP_VMAC_BASE)
-        li      t1, MBP_VSEQ_CTRL_CLEAR
-        sw      t1, 0(t0)
-        li      t0, MBP_VSEQ_RETIRED(MBP_VMAC_BASE)
-        lw      s11, 0(t0)
-
-        li      t0, DESC0(\out, 6, LINEAR, 1)
-        VMCFGR  CFG_S0, t0
-        li      t0, POST(4, 0)
-        VMCFGR  CFG_POST, t0
-        li      a0, 4
-        li      a1, 0
-        VMAC    MOP_CMAC, 0
-        addi    s11, s11, 1
-        li      t0, MBP_VSEQ_RETIRED(MBP_VMAC_BASE)
-1:      lw      t1, 0(t0)
-        bltu    t1, s11, 1b
+        MAC_CLEAR_REVEAL 6, \out
         .endm
 
 # ============================================================================
