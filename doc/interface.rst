@@ -161,7 +161,7 @@ what it leaves running.
      - Nothing. Memory contents are undefined
    * - Core
      - ``GLB_CTRL.CORE_RST`` = 1
-     - Controller, both sequencers and queues, both datapaths and accumulators, the code contexts, the trigger table, the fault state of both clusters, and the ownership of every bank owned by the ALU or MAC cluster (it becomes free)
+     - Controller, both sequencers and queues, both datapaths and accumulators, the code contexts, the trigger table and trigger status (see `Trigger timing`_), the fault state of both clusters, and the ownership of every bank owned by the ALU or MAC cluster (it becomes free)
      - DMA, front end, interrupt controller, mailbox, banks owned by the DMA or the front end, TCM and bank contents
    * - Channel
      - ``DFE_CTRL.RESET`` = 1 of one channel, also written through ``DFE_GROUP_CTRL``
@@ -593,7 +593,7 @@ only in the VMAC page. The table below lists the registers.
      - ``VSEQ_ACC_OVF``
      - W1C
      - 0
-     - Bit j set when accumulator j of any lane saturated (ALU, 8 bits) or when lane j's accumulator saturated (MAC, 4 bits)
+     - Bit j set when accumulator j of any lane saturated (ALU, 8 bits) or when lane j's accumulator saturated (MAC, 4 bits). A read sees a saturating update from the cycle after it
    * - 0x020
      - ``VMAC_RES_MAX``
      - RO
@@ -1595,7 +1595,8 @@ The accumulator rule of the architecture (no accumulator still being
 updated) follows from rule 1, because every operation updates its
 accumulators at the same depth. A queue entry frees in its start cycle. An
 operation that meets a configuration error faults in its start cycle and
-presents nothing.
+presents nothing. Its start cycle follows rules 1 to 5 with the cycles that
+its fields give.
 
 ALU cluster pipeline
 --------------------
@@ -2053,8 +2054,9 @@ inputs. Because e divides P, a partial last step never completes a dump
 period, so its elements stay in the accumulators. A dump of R results is
 presented as R/c S steps of c results in consecutive cycles, in result
 order. The S stream is opened by the operation's first S step and
-continues across its dumps. When P > 0 the operation uses its S stream for
-the start rule and the bank checks even when L < P.
+continues across its dumps. When P > 0 the S stream takes part in the bank
+checks even when L < P. An operation that stores nothing takes no part in
+rules 3 and 4.
 
 ADD and SUB compute i^r x B exactly and saturate only the sum. THR compares
 abs(I) + abs(Q) exactly with T. CLR clears every accumulator in cycle s+6
@@ -2102,7 +2104,8 @@ controller or the host. The rules are:
 * a CLAIM on an owned bank, any command on a bank with a change in flight,
   a RELEASE or TRANSFER whose named owner is not the current one or is
   NONE, a TRANSFER or CLAIM to NONE or to the current owner, operation 3
-  and an owner code of 5 to 7 are rejected;
+  and an owner code of 5 to 7 in a field that the operation uses are
+  rejected;
 * an accepted command made in cycle m (the store's memory stage, or the
   host's bus cycle) takes effect in cycle m+2. A step entering the bank in
   cycle m+2 sees the new owner, and one entering in m+1 the old owner;
@@ -2143,7 +2146,7 @@ command or register access.
 * A refused step leaves its bank's generator as it was. When the first step
   of a stream is refused, the stream is not opened, so the operation's later
   steps up to the fault cycle continue the stream that the bank last opened,
-  and a refused later step shifts the steps after it by its element count.
+  and the steps after a refused later step take its place in the stream.
   A step that would then put two of its elements into one sub-block, more
   than one element into a BITREV stream, or more than two elements into a
   PAIRED stream, is refused as well, makes no access and leaves the
@@ -2163,9 +2166,7 @@ command or register access.
 * A DMA descriptor counts as incomplete from its first burst until it
   completes, so a SAVE whose rows have all been read is still incomplete
   until its last write response. This is stricter than the ownership model
-  needs, and it raises a BANK fault in more cases. After a failed SAVE every
-  owed W beat has all strobes low, including beats of rows read before the
-  change.
+  needs, and it raises a BANK fault in more cases.
 
 Bank counters
 -------------
@@ -2225,8 +2226,9 @@ An SLVERR or DECERR on any channel, a bad descriptor or a BANK fault stops
 the list. The DMA issues nothing new, waits for all outstanding responses,
 records the descriptor address in ``DMA_ERR_DESC`` and the cause, and sets
 DMA_ERROR. A read beat with an error response, and every read beat that
-arrives after a fault, is not written to the bank. Write beats still owed
-after a fault are sent with all strobes low. An abort stops issuing in the
+arrives after a fault, is not written to the bank. W beats first presented
+from the second cycle after the fault's cycle have all strobes low. An
+abort stops issuing in the
 same way and ends with cause ABORT. The first cause is kept when several
 occur.
 
@@ -2245,12 +2247,12 @@ not its timing.
   burst has retired. Without backpressure the DMA moves one row per cycle
   in both directions.
 * W beats are sent only after their AW handshake. ``rready`` and ``bready``
-  are high whenever the DMA is out of reset.
+  are high from the second cycle after a hard reset.
 * One descriptor fetch is outstanding at a time, and at most 2 fetched
   descriptors wait ahead of the one being transferred.
 * A bad descriptor, or one whose fetch gets SLVERR or DECERR, stops the
-  list after every earlier descriptor has completed, and no descriptor
-  after it is fetched.
+  list after every earlier descriptor has completed and counts as a fault
+  only then. No descriptor after it is fetched.
 * If the DMA does not own a descriptor's bank when its transfers would
   start, the descriptor waits for the earlier ones to complete. If the bank
   is still not owned then, the list stops with cause BANK and no request is
@@ -2262,12 +2264,15 @@ not its timing.
 * A LOAD descriptor completes 2 cycles after its last write step is
   presented, and a SAVE descriptor at the B response of its last burst. No
   descriptor completes after a stop.
-* When several faults arrive in one cycle, the cause recorded is the first
-  of refused step, read data error, write response error, then ownership or
+* A read data error or a write response error counts from the cycle after
+  its beat or response, which is its cycle in these rules. When several
+  faults arrive in one cycle, the cause recorded is the first of refused
+  step, read data error, write response error, then ownership or
   descriptor.
-* The cause and ``DMA_ERR_DESC`` are written in the cycle after a fault or
-  abort. ERROR, and DONE after a normal end, are set in the first cycle with
-  BUSY at 0. DMA_ERROR pulses in that first idle cycle. DMA_DONE pulses in
+* The cause and ``DMA_ERR_DESC`` are written at the end of the cycle of a
+  fault or ABORT write, so a read sees them from the next cycle. ERROR, and
+  DONE after a normal end, are set in the first cycle with BUSY at 0.
+  DMA_ERROR pulses in that first idle cycle. DMA_DONE pulses in
   the cycle after the descriptor completes.
 * On an abort ``DMA_ERR_DESC`` holds the oldest descriptor not completed:
   the one in flight, else the next to start, else the next to fetch. ABORT
@@ -2283,10 +2288,12 @@ not its timing.
   second cycle on. A request that is already valid waits for its handshake.
 * An ABORT written in cycle m cuts the transfers at cycle c = m-1. The read
   beats taken before c are written to their banks and the
-  later ones are not. W beats sent before c carry their rows with all
-  strobes set, and those sent from c on have all strobes low. A LOAD
-  descriptor has completed at the abort when its last beat was taken before
-  c-2, and a SAVE descriptor when its last B response came before c.
+  later ones are not. W beats first presented up to m+1 carry their rows
+  with all strobes set, and those first presented from m+2 on have all
+  strobes low. A LOAD descriptor has completed at the abort when its last
+  beat was taken before c-2, and a SAVE descriptor when its last B response
+  came before m. A fault in the cycle of the ABORT write is recorded with
+  its own cause.
 
 Host interface
 ==============
@@ -2568,8 +2575,8 @@ The details below fix the overrun cases.
   outputs.
 * When an output and an input beat are lost in one cycle, ``DFE_LOST``
   records the index of the output, which is the lower one.
-* An output whose ready cycle falls in a channel reset is dropped by the
-  reset and raises no overrun.
+* An output whose ready cycle falls in a channel reset after its first
+  cycle is dropped by the reset and raises no overrun.
 
 Indices for the trigger unit
 ----------------------------
@@ -2627,7 +2634,8 @@ samples it has taken. The taps, coefficients, decimation, buffer and
 resampler registers other than ``DFE_RS_STEP`` should be written while the
 channel is in reset. ``DFE_COUNT`` reads the index of the next output that
 has not started, which with the resampler off is the next output that the
-filter completes. A channel entering reset keeps that index, so the outputs
+filter completes. An output that starts in the cycle of the read has not
+started. A channel entering reset keeps that index, so the outputs
 that the reset drops keep theirs and the next run continues after them
 unless ``DFE_COUNT`` is written.
 
@@ -2713,7 +2721,8 @@ sample enters its bank and m the cycle of a register write.
   time) at the end of its cycle. A late start also sets its late bit and
   TRIG_LATE then. The entry address is captured when the trigger fires, so
   a later write does not change or cancel a pending start. A core reset
-  clears pending starts and ``EVT_JOB_LATE``.
+  clears pending starts, ``EVT_JOB``, ``EVT_JOB_LATE``, ``EVT_MISSED``,
+  ``EVT_LATE`` and ``EVT_STALE``.
 * The interrupt guard is registered. In cycle c it uses the trigger
   indices, channels, ``EVT_ARMED`` and ``EVT_GUARD`` of cycle c-2 and the
   channels' guard indices and running states of cycle c-3. A trigger whose
