@@ -106,7 +106,7 @@ yet written is marked as such. Every named test runs in ``make test``.
    * - R2-3
      - A bank taken back from the DMA before its AXI read data arrives is later lent again, and the stale beats are written without any fault.
      - High
-     - The DMA faults at the ownership change that takes the bank of an incomplete descriptor, discards later read beats and sends owed write beats with strobes low.
+     - The DMA faults at the ownership change that takes the bank of an incomplete descriptor, discards later read beats and sends the write beats first presented from the second cycle after the fault with strobes low.
      - dma_bank_lost, dma_cex_1, dma_cex_2, top_dma_lists
    * - R2-4
      - A SAVE followed by a LOAD of the same rows lets the LOAD's read data overwrite rows that the SAVE has not yet read.

@@ -284,7 +284,7 @@ OM-6 differs from it as its row says, and the others must be added to it.
      - The Interface Specification counts a SAVE as incomplete until its last B response. That is stricter and also safe
    * - OM-7
      - After a failed SAVE, every W beat still owed goes out with all strobes low, including rows whose bank read was accepted before the change. Their data still drains to the DMA port and is dropped.
-     - One rule for every owed beat
+     - The Interface Specification lowers the strobes of the W beats first presented from the second cycle after the fault's cycle. A beat presented earlier carries a row read while the DMA owned the bank, which is also safe
    * - OM-8
      - The DMA leaves a failed list only after every read beat of the list has arrived and been discarded and every owed write burst has had its beats and its B response.
      - dma_cex_2
