@@ -7,7 +7,7 @@ Marbach-BBP Implementation
 Flow
 ====
 
-Marbach-BBP is implemented in ASAP7 at one clock of 368.64 MHz (2.713 ns).
+Marbach-BBP is implemented in ASAP7 at one clock of 368.64 MHz (2712.67 ps).
 The full default build is synthesized and timed at the slow corner (RVT,
 SS libraries) by ``make synth``. Layout runs the stock OpenROAD-flow-scripts
 flow from the synthesis netlist at the slow (WC) and fast (BC) corners,
@@ -37,7 +37,10 @@ macros last, because the first library sets the time unit.
 Constraints
 ===========
 
-The clock is ``clk`` on ``clk_i`` with a period of 2713 ps. All other ports
+The clock is ``clk`` on ``clk_i`` with a period of 2712.67 ps, the period
+of 368.64 MHz rounded down. The constraints apply no clock uncertainty,
+jitter or derate, so every slack in this document is taken against the
+ideal period. All other ports
 are timed against a virtual clock ``clk_port`` of the same period. It stands
 for the integrator's registers, which are assumed to sit on a clock tree
 like the block's own. From clock tree synthesis on, the layout flow gives it
@@ -62,13 +65,13 @@ below.
      - Setting
      - Meaning
    * - Input delay, maximum
-     - 1085.2 ps
+     - 1085.1 ps
      - Integrator's clock-to-output, logic and wire
    * - Input delay, minimum
      - 50 ps
      - Fastest clock-to-output and wire of a register next to the port
    * - Output delay, maximum
-     - 1085.2 ps
+     - 1085.1 ps
      - Integrator's wire, logic and setup
    * - Output delay, minimum
      - -20 ps
@@ -98,7 +101,7 @@ combinational path from ``rst_ni`` to the antenna ``tready`` outputs failed
 hold by 34.7 ps in the first layout of the whole block, at the fast
 corner, although its delay stayed within the budget, and the hold buffers
 it needed broke its setup at the slow corner. A path from port to port
-keeps 543 ps for setup (2713 ps less both maximum port delays) and must be
+keeps 542.5 ps for setup (the period less both maximum port delays) and must be
 longer than -30 ps for hold. No multicycle path and no other false path is
 given.
 

@@ -8,7 +8,8 @@
 # Clock
 # ----------------------------------------------------------------------------
 
-set clock_period 2713
+# 368.64 MHz, rounded down to the next 0.01 ps
+set clock_period 2712.67
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
