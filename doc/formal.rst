@@ -97,9 +97,10 @@ Properties
 
 The table below lists the crossbar properties. The bank entry properties
 compare the crossbar with a reference model of the rules in the interface
-specification (section Crossbar details): the lowest-numbered port entering
-a bank takes it, ALU and MAC steps entering under core reset take no part,
-and the step reaches the bank only if its port's owner holds the bank.
+specification (section Crossbar details): the lowest-numbered entering port
+whose owner holds the bank in the entry cycle takes it, every other step
+entering the bank is refused, and ALU and MAC steps entering under core
+reset take no part.
 
 .. list-table::
    :header-rows: 1
@@ -118,7 +119,7 @@ and the step reaches the bank only if its port's owner holds the bank.
    * - ``owner_takes_command``
      - Two cycles after an accepted command the bank holds the command's owner, or NONE when a core reset in between took an ALU or MAC result
    * - ``owner_steps_only``
-     - A bank request is made exactly when the step that takes the bank comes from a port of its owner
+     - A bank request is made exactly when the step that takes the bank fits its stream
    * - ``owner_step_fields``
      - The write flag and count at the bank are those of that step
    * - ``read_returns_once``

@@ -2116,9 +2116,11 @@ Ownership is checked when a step enters its bank. A step whose port's owner
 does not hold the bank is refused, makes no access, is not counted, and
 faults its owner. An accepted read step returns its data to the port that
 made it even when the bank has changed owner since, so a hand-over takes
-two cycles and the old owner's data drains. Two steps entering one bank in
-one cycle cannot occur in a correct program. When it happens, the lower
-numbered port is served and the others are refused.
+two cycles and the old owner's data drains. Steps of several ports can
+enter one bank in one cycle in a correct program, because a bank can be
+taken from an owner that is still stepping into it. The old owner's last
+steps are then refused and the new owner's first steps are served in the
+same cycles.
 
 Crossbar details
 ----------------
@@ -2137,8 +2139,9 @@ command or register access.
   flight is ALU or MAC becomes NONE, and an ALU or MAC step entering its
   bank is dropped without access, refusal or count. A step entering its
   bank while the hard reset is asserted makes no access.
-* When several ports enter one bank in one cycle, the lowest-numbered port
-  takes the bank if its owner holds it. Every other port is refused.
+* When several ports enter one bank in one cycle, the lowest-numbered of
+  them whose owner holds the bank in that cycle takes it. Every other port
+  is refused, including a lower-numbered port of another owner.
 * A step without a descriptor continues the stream last opened on its bank
   by any port. After a hard reset each bank's generator starts at LINEAR,
   offset 0, stride 0. A BITREV step carries exactly 1 element, and a PAIRED
@@ -2757,6 +2760,8 @@ address or resource.
      - The second is rejected, because the first is in flight
    * - A step entering a bank in the cycle a command on it takes effect
      - The step sees the new owner
+   * - Steps of the old and the new owner entering one bank in one cycle
+     - The new owner's step is served and the old owner's is refused
    * - A trigger that fires in the cycle a job's WFI enters execute
      - The job starts on time (9 cycles after the sample)
    * - A job start and an interrupt in one cycle

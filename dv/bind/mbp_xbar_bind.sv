@@ -52,7 +52,10 @@ bind mbp_xbar mbp_xbar_cover u_xbar_cover (
     .command_bank_i(regbus.wdata[mbp_pkg::OWN_CMD_BANK_LSB+:mbp_pkg::BANK_W]),
     .owner_i       (owner),
     .bank_req_i    (bank_req),
-    .bank_rvalid_i (bank_rvalid)
+    .bank_rvalid_i (bank_rvalid),
+    .live_i        (live),
+    .select_i      (in_select_q),
+    .grant_i       (grant)
 );
 
 bind mbp_mem_agen mbp_agen_cover u_agen_cover (

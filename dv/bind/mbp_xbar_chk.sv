@@ -100,12 +100,14 @@ module mbp_xbar_chk
   // ==========================================================================
   // Bank access
   // ==========================================================================
+
+  // A live step whose owner holds the bank in its entry cycle
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] match;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int i = 0; i < NUM_PORTS; i++) begin
-        match[b][i] = live[i] && in_select_q[i][b];
+        match[b][i] = live[i] && in_select_q[i][b] && (owner[b] == PORT_OWNER[i]);
       end
     end
   end
@@ -115,26 +117,22 @@ module mbp_xbar_chk
     assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(grant[b]))
     else mbp_tb_pkg::note_error($sformatf("%m: bank %0d granted twice", b));
 
-    lowest_port_wins :
+    lowest_holder_wins :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         grant[b] == (match[b] & ~(match[b] - NUM_PORTS'(1))))
     else
-      mbp_tb_pkg::note_error($sformatf("%m: bank %0d not granted to its lowest entering port", b));
-
-    // Reported apart from the other checks, so a test can provoke it
-    no_collision :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(match[b]))
-    else mbp_tb_pkg::note_error($sformatf("%m: two steps entered bank %0d", b));
+      mbp_tb_pkg::note_error(
+          $sformatf("%m: bank %0d not granted to its lowest entering port of the owner", b));
 
     for (genvar i = 0; i < NUM_PORTS; i++) begin : g_port
       owner_only :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          bank_req[b] && grant[b][i] |->
+          grant[b][i] |->
             owner[b] == PORT_OWNER[i] && !(core_rst_i && core_owner(
           PORT_OWNER[i]
       )))
       else
-        mbp_tb_pkg::note_error($sformatf("%m: port %0d reached bank %0d without owning it", i, b));
+        mbp_tb_pkg::note_error($sformatf("%m: port %0d granted bank %0d without owning it", i, b));
     end
   end
 

@@ -5,14 +5,17 @@
 module mbp_xbar_cover
   import mbp_pkg::*;
 (
-    input logic                            clk_i,
-    input logic                            rst_ni,
-    input logic                            command_i,
-    input logic                            command_ok_i,
-    input logic   [BANK_W-1:0]             command_bank_i,
-    input owner_e [NUM_BANKS-1:0]          owner_i,
-    input logic   [NUM_BANKS-1:0]          bank_req_i,
-    input logic   [NUM_BANKS-1:0]          bank_rvalid_i
+    input logic                                  clk_i,
+    input logic                                  rst_ni,
+    input logic                                  command_i,
+    input logic                                  command_ok_i,
+    input logic   [   BANK_W-1:0]                command_bank_i,
+    input owner_e [NUM_BANKS-1:0]                owner_i,
+    input logic   [NUM_BANKS-1:0]                bank_req_i,
+    input logic   [NUM_BANKS-1:0]                bank_rvalid_i,
+    input logic   [NUM_PORTS-1:0]                live_i,
+    input logic   [NUM_PORTS-1:0][NUM_BANKS-1:0] select_i,
+    input logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] grant_i
 );
 
   // ==========================================================================
@@ -37,6 +40,19 @@ module mbp_xbar_cover
     assign changed[b] = owner_i[b] != owner_q[b];
   end
 
+  // Bank granted above a lower-numbered port that enters it too
+  logic [NUM_BANKS-1:0] passed_over;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_passed
+    logic [NUM_PORTS-1:0] entering;
+
+    for (genvar i = 0; i < NUM_PORTS; i++) begin : g_port
+      assign entering[i] = live_i[i] && select_i[i][b];
+    end
+
+    assign passed_over[b] = |(entering & (grant_i[b] - NUM_PORTS'(1))) && |grant_i[b];
+  end
+
   // ==========================================================================
   // Ownership commands
   // ==========================================================================
@@ -50,5 +66,13 @@ module mbp_xbar_cover
   // Read data of the old owner returns in the first cycle of the new one
   cover_reconnect_draining :
   cover property (@(posedge clk_i) disable iff (!rst_ni) |(changed & bank_rvalid_i));
+
+  // ==========================================================================
+  // Collisions
+  // ==========================================================================
+
+  // A lower port is passed over in the first cycle of a new owner
+  cover_collision_at_handover :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) |(changed & passed_over));
 
 endmodule

@@ -190,8 +190,10 @@ module mbp_xbar_formal_sva
     return !clash;
   endfunction
 
-  // The lowest-numbered entering port takes the bank. ALU and MAC steps
-  // entering under core reset are dropped and take no part.
+  // The lowest-numbered entering port whose owner holds the bank in the
+  // entry cycle takes it, and every other step entering the bank is refused.
+  // ALU and MAC steps entering under core reset are dropped and take no part,
+  // and so is every step entering in a hard reset cycle.
   logic   [NUM_BANKS-1:0]             owner_step;
   logic   [NUM_BANKS-1:0]             owner_write;
   logic   [NUM_BANKS-1:0][       2:0] owner_count;
@@ -214,16 +216,14 @@ module mbp_xbar_formal_sva
       owner_mode[b]   = AMODE_LINEAR;
       owner_stride[b] = '0;
       for (int i = 0; i < NUM_PORTS; i++) begin
-        logic entering;
+        logic holder;
         amode_e mode;
         logic [1:0] stride;
-        entering = step_req_q[i] && (step_bank_q[i] == BANK_W'(b)) &&
-            !(core_rst_i && core_owner(PORT_OWNER[i]));
+        holder = rst_ni && step_req_q[i] && (step_bank_q[i] == BANK_W'(b)) &&
+            !(core_rst_i && core_owner(PORT_OWNER[i])) && (owner_i[b] == PORT_OWNER[i]);
         mode = step_open_q[i] ? step_mode_q[i] : stream_mode_q[b];
         stride = step_open_q[i] ? step_stride_q[i] : stream_stride_q[b];
-        if (entering && !taken && (owner_i[b] == PORT_OWNER[i]) && distinct(
-                mode, stride, step_count_q[i]
-            )) begin
+        if (holder && !taken && distinct(mode, stride, step_count_q[i])) begin
           owner_step[b]    = 1'b1;
           owner_write[b]   = step_write_q[i];
           owner_count[b]   = step_count_q[i];
@@ -233,7 +233,7 @@ module mbp_xbar_formal_sva
           accepted[i]      = 1'b1;
           accepted_bank[i] = BANK_W'(b);
         end
-        taken = taken || entering;
+        taken = taken || holder;
       end
     end
   end

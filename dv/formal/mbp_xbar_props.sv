@@ -225,8 +225,9 @@ module mbp_xbar_props
     return !clash;
   endfunction
 
-  // The lowest-numbered entering port takes the bank. ALU and MAC steps
-  // entering under core reset are dropped and take no part.
+  // The lowest-numbered entering port whose owner holds the bank in the
+  // entry cycle takes it, and every other step entering the bank is refused.
+  // ALU and MAC steps entering under core reset are dropped and take no part.
   logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] first;
   logic   [NUM_BANKS-1:0]                owner_step;
   logic   [NUM_BANKS-1:0]                owner_write;
@@ -251,9 +252,9 @@ module mbp_xbar_props
         logic entering;
         entering = step_req_q[i] && (step_bank_q[i] == BANK_W'(b)) &&
             !(core_rst_i && core_owner(PORT_OWNER[i]));
-        first[b][i] = entering && !taken;
-        taken = taken || entering;
-        if (first[b][i] && (owner_i[b] == PORT_OWNER[i])) begin
+        first[b][i] = entering && (owner_i[b] == PORT_OWNER[i]) && !taken;
+        taken = taken || first[b][i];
+        if (first[b][i]) begin
           amode_e       mode;
           logic   [1:0] stride;
           mode   = step_open_q[i] ? step_mode_q[i] : stream_mode_q[b];
@@ -348,6 +349,9 @@ module mbp_xbar_props
       owner_changed : cover (g_table[2].by_command && (owner_i[2] != OWNER_NONE));
       return_during_handover :
       cover (port_rvalid_i[6] && (owner_q[5] == OWNER_DMA) && (owner_i[5] == OWNER_FE));
+      collision_at_handover :
+      cover (accepted[7] && (step_bank_q[7] == 3'd5) && step_req_q[6] && (step_bank_q[6] == 3'd5) &&
+             (owner_q[5] == OWNER_DMA) && (owner_i[5] == OWNER_FE));
     end
   end
 

@@ -69,45 +69,11 @@ module mbp_xbar
   end
 
   // ==========================================================================
-  // Bank grants, decided a cycle ahead
-  // ==========================================================================
-
-  // The lowest-numbered port takes a bank that several ports enter at once.
-  // Under the core reset of the entry cycle no ALU or MAC port takes part.
-  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] winner;
-  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] winner_in_reset;
-  logic [NUM_BANKS-1:0][NUM_PORTS-1:0] grant_q;
-  (* keep *)logic [NUM_BANKS-1:0][NUM_PORTS-1:0] desc_grant_q;
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      logic taken;
-      logic taken_in_reset;
-      taken          = 1'b0;
-      taken_in_reset = 1'b0;
-      for (int i = 0; i < NUM_PORTS; i++) begin
-        winner[b][i]          = select[i][b] && !taken;
-        winner_in_reset[b][i] = select[i][b] && !taken_in_reset && !core_owner(PORT_OWNER[i]);
-        taken                 = taken || select[i][b];
-        taken_in_reset        = taken_in_reset || winner_in_reset[b][i];
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      grant_q      <= '0;
-      desc_grant_q <= '0;
-    end else begin
-      grant_q      <= core_rst_next_i ? winner_in_reset : winner;
-      desc_grant_q <= core_rst_next_i ? winner_in_reset : winner;
-    end
-  end
-
-  // ==========================================================================
   // Ownership table and register page
   // ==========================================================================
   owner_e [NUM_BANKS-1:0]      owner;
+  logic   [NUM_BANKS-1:0]      pending;
+  owner_e                      pending_owner;
   logic   [NUM_BANKS-1:0]      bank_req;
   logic   [NUM_BANKS-1:0]      bank_write;
   logic   [NUM_BANKS-1:0][2:0] bank_count;
@@ -121,11 +87,63 @@ module mbp_xbar
       .step_write_i   (bank_write),
       .step_count_i   (bank_count),
       .owner_o        (owner),
-      .pending_o      (own.pending),
-      .pending_owner_o(own.pending_owner)
+      .pending_o      (pending),
+      .pending_owner_o(pending_owner)
   );
 
-  assign own.owner = owner;
+  assign own.owner         = owner;
+  assign own.pending       = pending;
+  assign own.pending_owner = pending_owner;
+
+  // ==========================================================================
+  // Bank grants, decided a cycle ahead
+  // ==========================================================================
+
+  // The bank goes to the lowest entering port whose owner holds it in the
+  // entry cycle. That owner is the table's next state and comes from flops.
+  // A port is ranked only against lower ports of its own owner, which is
+  // enough because one owner holds the bank, and keeps the select path short.
+  // Under the core reset of the entry cycle no ALU or MAC port takes part.
+  owner_e [NUM_BANKS-1:0]                entry_owner;
+  logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] winner;
+  logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] winner_in_reset;
+  logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] grant_q;
+  (* keep *)logic   [NUM_BANKS-1:0][NUM_PORTS-1:0] desc_grant_q;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      entry_owner[b] = pending[b] ? pending_owner : owner[b];
+      if (core_rst_i && core_owner(entry_owner[b])) begin
+        entry_owner[b] = OWNER_NONE;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int i = 0; i < NUM_PORTS; i++) begin
+        logic ahead;
+        ahead = 1'b0;
+        for (int j = 0; j < i; j++) begin
+          if (PORT_OWNER[j] == PORT_OWNER[i]) begin
+            ahead = ahead || select[j][b];
+          end
+        end
+        winner[b][i]          = select[i][b] && !ahead && (entry_owner[b] == PORT_OWNER[i]);
+        winner_in_reset[b][i] = winner[b][i] && !core_owner(PORT_OWNER[i]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      grant_q      <= '0;
+      desc_grant_q <= '0;
+    end else begin
+      grant_q      <= core_rst_next_i ? winner_in_reset : winner;
+      desc_grant_q <= core_rst_next_i ? winner_in_reset : winner;
+    end
+  end
 
   // ==========================================================================
   // Sub-block reach of each bank's stream

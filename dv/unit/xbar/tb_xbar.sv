@@ -555,9 +555,14 @@ module tb_xbar;
     end
   endtask
 
+  // The lowest live port whose owner holds the bank takes it
   task automatic enter_steps();
-    bit taken[NUM_BANKS];
-    for (int b = 0; b < NUM_BANKS; b++) taken[b] = 1'b0;
+    bit entered[NUM_BANKS];
+    bit taken  [NUM_BANKS];
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      entered[b] = 1'b0;
+      taken[b]   = 1'b0;
+    end
     exp_own_refused = '0;
     for (int i = 0; i < NUM_PORTS; i++) begin
       step_t step = entering[i];
@@ -567,11 +572,12 @@ module tb_xbar;
       exp_refused[i] = 1'b0;
       live = step.valid && rst_n && !(core_rst && is_core(OWNER_OF[i]));
       if (!live) continue;
-      if (taken[step.bank]) n_collisions++;
+      if (entered[step.bank]) n_collisions++;
+      entered[step.bank] = 1'b1;
       owned = !taken[step.bank] && m_owner[step.bank] == OWNER_OF[i];
       distinct = step.open ? step_distinct(step.desc, 0, step.count) :
           step_distinct(m_agen_desc[step.bank], m_agen_index[step.bank], step.count);
-      taken[step.bank] = 1'b1;
+      if (owned) taken[step.bank] = 1'b1;
       if (owned && distinct) begin
         accept_step(i, step);
         continue;
@@ -1021,14 +1027,17 @@ module tb_xbar;
     expect_true(element_offset(desc, 2) == 66, "model wrap of element 2");
   endtask
 
-  // Two ports on one bank in one cycle: the lower-numbered one is served
+  // Two ports on one bank in one cycle: the lowest port whose owner holds
+  // the bank in the entry cycle is served
   task automatic test_collision();
     longint unsigned at;
+    longint unsigned m;
     int unsigned     collisions_before = n_collisions;
+
+    // Two ports of the owner
     quiesce(2);
     set_owner(1, OWNER_ALU);
     at = cyc + 2;
-    mbp_tb_pkg::expect_error("two steps entered bank 1");
     plan_step(at, PORT_ALU_B, make_step(1, 1'b0, 1'b1, linear_one, 4));
     plan_step(at, PORT_ALU_A, make_step(1, 1'b0, 1'b1, linear_one, 2));
     wait_cycle(at + 2);
@@ -1038,8 +1047,51 @@ module tb_xbar;
     wait_cycle(at + 3);
     expect_true(mon_rvalid[PORT_ALU_A] === 1'b1 && mon_rcount[PORT_ALU_A] == 3'd2,
                 "lower port not served");
-    expect_true(n_collisions > collisions_before, "collision not modelled");
-    expect_true(mbp_tb_pkg::pending_expected_errors() == 0, "collision check did not fire");
+
+    // A lower port of another owner
+    set_owner(3, OWNER_MAC);
+    at = cyc + 2;
+    plan_step(at, PORT_ALU_A, make_step(3, 1'b0, 1'b1, linear_one, 1));
+    plan_step(at, PORT_MAC_B, make_step(3, 1'b0, 1'b1, linear_one, 1));
+    wait_cycle(at + 2);
+    expect_true(mon_refused[PORT_ALU_A] === 1'b1 && mon_refused[PORT_MAC_B] === 1'b0,
+                "owner's port refused beside a lower port");
+    wait_cycle(at + 3);
+    expect_true(mon_rvalid[PORT_MAC_B] === 1'b1, "owner's port not served");
+
+    // DMA writes into its bank up to m+3 while FE takes it over at m+2
+    quiesce(2);
+    set_owner(5, OWNER_DMA);
+    m = cyc + 6;
+    for (int n = 0; n < 5; n++) begin
+      plan_step(m - 2 + longint'(n), PORT_DMA, make_step(5, 1'b1, n == 0, linear_one, 1));
+    end
+    plan_command(m, 1'b0, command(OWN_TRANSFER, 5, OWNER_DMA, OWNER_FE));
+    plan_step(m + 1, PORT_FE1, make_step(5, 1'b1, 1'b1, linear_one, 1));
+    plan_step(m + 2, PORT_FE2, make_step(5, 1'b1, 1'b1, linear_one, 1));
+    wait_cycle(m + 3);
+    expect_true(mon_refused[PORT_FE1] === 1'b0 && mon_refused[PORT_DMA] === 1'b1,
+                "FE write at m+2 not served beside the old owner");
+    wait_cycle(m + 4);
+    expect_true(mon_refused[PORT_FE2] === 1'b0 && mon_refused[PORT_DMA] === 1'b1,
+                "FE write at m+3 not served beside the old owner");
+
+    // ALU reads its bank up to m+3 while MAC takes it over at m+2
+    quiesce(2);
+    set_owner(2, OWNER_ALU);
+    m = cyc + 6;
+    for (int n = 0; n < 5; n++) begin
+      plan_step(m - 2 + longint'(n), PORT_ALU_A, make_step(2, 1'b0, n == 0, linear_one, 1));
+    end
+    plan_command(m, 1'b0, command(OWN_TRANSFER, 2, OWNER_ALU, OWNER_MAC));
+    plan_step(m + 1, PORT_MAC_A, make_step(2, 1'b0, 1'b1, linear_one, 1));
+    wait_cycle(m + 3);
+    expect_true(mon_refused[PORT_MAC_A] === 1'b0 && mon_refused[PORT_ALU_A] === 1'b1,
+                "MAC read at m+2 not served beside the old owner");
+    expect_true(own.refused == 5'b00010, "ALU pulse only");
+    wait_cycle(m + 4);
+    expect_true(mon_rvalid[PORT_MAC_A] === 1'b1, "MAC read at m+2 not returned");
+    expect_true(n_collisions >= collisions_before + 4, "collisions not modelled");
   endtask
 
   // Steps on banks of other owners, one per owner
