@@ -1120,7 +1120,12 @@ no job start or interrupt is due makes the controller wait from the next
 cycle. An interrupt that arrives during the wait is taken with ``mepc`` set
 to the instruction after the WFI, and its handler's first instruction is
 in execute 4 cycles after the cycle in which it became pending, enabled and
-allowed.
+allowed. While ``mstatus.MIE`` is 0, an interrupt that is pending, enabled
+in ``mie`` and allowed ends the wait without a trap. The instruction after
+the WFI is then in execute 4 cycles after the cycle in which the interrupt
+became pending, enabled and allowed. If that cycle is the WFI's execute
+cycle or earlier, the controller waits for one cycle, and the instruction
+after the WFI is in execute 5 cycles after the WFI.
 
 Controller details
 ------------------
@@ -1166,7 +1171,9 @@ The rules below complete the controller's timing and behaviour.
   due while a WFI is in execute is taken on the WFI, with ``mepc`` set to
   the WFI. A job still runs in its WFI's execute cycle w, so a held external
   interrupt is taken from w+1, with ``mepc`` set to the instruction after
-  the WFI. While ``mstatus.MIE`` is 0 an interrupt does not end the wait.
+  the WFI. With ``mstatus.MIE`` at 0, such a held interrupt ends the wait
+  in w+1 without a trap. An external interrupt held by the interrupt guard
+  does not end a wait until the guard lets it through.
 * ``in_job`` rises in the cycle after the start pulse and falls in the cycle
   after the WFI's execute cycle. The controller waits from the cycle after
   the WFI's execute cycle through the cycle of the start pulse or of the

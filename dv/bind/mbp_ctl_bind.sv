@@ -72,6 +72,8 @@ bind mbp_ctl mbp_ctl_chk u_ctl_chk (
     .job_take_i      (job_take),
     .wfi_wait_i      (job.wfi_wait),
     .irq_wake_i      (irq_wake),
+    .irq_resume_i    (irq_resume),
+    .wake_pc_i       (wake_pc_q),
     .host_tcm_req_i  (host_tcm_req_i),
     .host_tcm_we_i   (host_tcm_we_i),
     .host_tcm_addr_i (host_tcm_addr_i),

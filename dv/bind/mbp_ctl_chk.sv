@@ -87,8 +87,10 @@ module mbp_ctl_chk
     // Jobs
     input logic job_start_i,
     input logic job_take_i,
-    input logic wfi_wait_i,
-    input logic irq_wake_i,
+    input logic            wfi_wait_i,
+    input logic            irq_wake_i,
+    input logic            irq_resume_i,
+    input logic [XLEN-1:0] wake_pc_i,
 
     // Host TCM port
     input logic        host_tcm_req_i,
@@ -277,6 +279,13 @@ module mbp_ctl_chk
 
   a_wake_is_trap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) irq_wake_i |=> mem_trap_i);
+
+  // With mstatus.MIE clear the WFI's successor is in EX 4 cycles after the wake
+  a_resume_to_ex :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      irq_resume_i |=> !mem_trap_i && !wfi_wait_i ##3 (ex_valid_i && ex_pc_i == $past(
+      wake_pc_i, 4
+  )));
 
   // ==========================================================================
   // Host port

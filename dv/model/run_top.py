@@ -18,7 +18,7 @@ from mbp_model.cgen import CgenRegisters, CodeGenerator, ModelOrderError  # noqa
 from mbp_model.ctl_timing import Commit, Controller, ModelError  # noqa: E402
 from mbp_model.dma import AxiLog, Dma, DmaModelError, SystemMemory, read_rows, ROW_BYTES  # noqa: E402
 from mbp_model.glb import Global  # noqa: E402
-from mbp_model.mbx import Mailbox  # noqa: E402
+from mbp_model.mbx import MBX_H2C_BELL, MBX_PAGE, Mailbox  # noqa: E402
 from mbp_model.scenario import Scenario, number  # noqa: E402
 from mbp_model.vmac import MacCluster, VmacRegisters  # noqa: E402
 from mbp_model.vseq import CAUSE_REFUSED, ENTER_DELAY, AluCluster, UnsupportedError, VseqRegisters  # noqa: E402
@@ -392,6 +392,7 @@ def main():
     parser.add_argument("--compare-retire-mac", help="RTL MAC retire log to compare with --retire-mac")
     parser.add_argument("--antennas", help="folder for the antenna beat schedules and channel reset windows")
     parser.add_argument("--write-responses", help="testbench log of AXI write response cycles, for DMA_DONE")
+    parser.add_argument("--h2c-bells", help="testbench log of the register bus cycles in which the host rings MBX_H2C_BELL")
     parser.add_argument("--axi-log", help="testbench log of AXI handshakes and idle cycles, for the rows an abort lets through")
     parser.add_argument("--abort-delay", type=int, default=ABORT_CUT,
                         help="cycles from an ABORT write to the cut of its transfers (the specification's is -1)")
@@ -427,6 +428,7 @@ def main():
         measured = MeasuredCommits(args.measured_commits) if args.measured_commits else None
         max_cycles = number(setup.get("max_cycles", 2_000_000))
         write_responses = read_cycles(args.write_responses) if args.write_responses else None
+        h2c_bells = read_cycles(args.h2c_bells) if args.h2c_bells else []
         axi_log = AxiLog(args.axi_log) if args.axi_log else None
     except (OSError, ValueError, KeyError) as error:
         print(f"run_top: {error}", file=sys.stderr)
@@ -445,6 +447,8 @@ def main():
         return 2
     if args.antennas:
         write_antennas(model, args.antennas)
+    for cycle in h2c_bells:
+        model.mailbox.host_write(iss.REG_BASE + MBX_PAGE * iss.PAGE_BYTES + MBX_H2C_BELL, 1, 0xF, cycle)
     model.dma.axi_log = axi_log
     model.dma.abort_delay = args.abort_delay
     status = 0
@@ -1111,6 +1115,9 @@ def check_expectations(model, expectations, limits=()):
         "output_lost": sum(len(channel.lost_outputs) for channel in model.front_end.channels),
         "wrap": sum(1 for start in starts if start.index < 0x1000) if any(start.index > (1 << 48) - 0x1000 for start in starts) else 0,
         "interrupts": sum(1 for event in model.controller.events if event.kind == "interrupt"),
+        "resumes": len(model.controller.resumes),
+        "resume_in_wait": sum(1 for wfi, cycle, _ in model.controller.resumes if cycle > wfi + 1),
+        "resume_fault": sum(1 for _, _, cause in model.controller.resumes if cause != iss.INT_EXTERNAL),
         "circular_wrap": sum(1 for operation in model.alu.operations if not operation.is_config and "A" in operation.streams
                              and operation.streams["A"].mode == xbar.CIRC
                              and operation.streams["A"].start - operation.streams["A"].base + operation.length > operation.streams["A"].length),

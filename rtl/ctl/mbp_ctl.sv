@@ -218,6 +218,10 @@ module mbp_ctl
   logic     [       XLEN-1:0]                wake_pc_q;
   logic                                      job_take;
   logic                                      irq_wake;
+  logic                                      irq_pending;
+  logic                                      irq_resume;
+  logic                                      resume_q;
+  logic     [       XLEN-1:0]                resume_pc;
 
   // ==========================================================================
   // Fetch
@@ -230,10 +234,11 @@ module mbp_ctl
     end
   end
 
-  assign start_pc = job_take ? {{(XLEN - ITCM_AW) {1'b0}}, job.entry[ITCM_AW-1:2], 2'b00} : '0;
+  assign resume_pc = resume_q ? wake_pc_q : '0;
+  assign start_pc = job_take ? {{(XLEN - ITCM_AW) {1'b0}}, job.entry[ITCM_AW-1:2], 2'b00} : resume_pc;
   assign early_redirect_pc = ex_redirect ? ex_redirect_pc : start_pc;
 
-  assign early_redirect = ex_redirect || job_take || boot_q;
+  assign early_redirect = ex_redirect || job_take || boot_q || resume_q;
   assign redirect = mem_trap || early_redirect;
   assign redirect_pc = mem_trap ? mtvec : early_redirect_pc;
 
@@ -246,7 +251,7 @@ module mbp_ctl
       .jump_pc_i      (ex_redirect_pc),
       .trap_i         (mem_trap),
       .trap_pc_i      (mtvec),
-      .redirect_i     (job_take || boot_q),
+      .redirect_i     (job_take || boot_q || resume_q),
       .redirect_pc_i  (start_pc),
       .stall_i        (id_hold),
       .flush_i        (wfi_request),
@@ -668,6 +673,7 @@ module mbp_ctl
       .alu_faulted_i(alu_vq.faulted),
       .mac_faulted_i(mac_vq.faulted),
       .irq_due_o    (irq_due),
+      .irq_pending_o(irq_pending),
       .irq_cause_o  (irq_cause)
   );
 
@@ -824,16 +830,24 @@ module mbp_ctl
   assign job_take = wait_q && job.start;
   assign irq_wake = wait_q && irq_due && !job.start;
 
+  // With mstatus.MIE clear a pending interrupt ends the wait without a trap.
+  // The resume redirect is taken from a flop, one cycle later, to keep
+  // irq_due off the fetch address path.
+  assign irq_resume = wait_q && irq_pending && !irq_due && !job.start;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       wait_q   <= 1'b0;
       in_job_q <= 1'b0;
+      resume_q <= 1'b0;
     end else begin
       if (wfi_enter) begin
         wait_q <= 1'b1;
-      end else if (job_take || irq_wake) begin
+      end else if (job_take || irq_wake || irq_resume) begin
         wait_q <= 1'b0;
       end
+
+      resume_q <= irq_resume;
 
       if (job_take) begin
         in_job_q <= 1'b1;

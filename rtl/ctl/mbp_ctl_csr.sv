@@ -45,6 +45,7 @@ module mbp_ctl_csr
     input  logic            alu_faulted_i,
     input  logic            mac_faulted_i,
     output logic            irq_due_o,
+    output logic            irq_pending_o,
     output logic [XLEN-1:0] irq_cause_o
 );
 
@@ -69,6 +70,9 @@ module mbp_ctl_csr
   logic            minstret_skip;
   logic [    63:0] mcycle_step;
   logic [    63:0] mcycle_written;
+  logic            pending_alu;
+  logic            pending_mac;
+  logic            pending_ext;
   logic            due_alu;
   logic            due_mac;
   logic            due_ext;
@@ -218,6 +222,12 @@ module mbp_ctl_csr
   assign due_mac = mie_bit_q && mie_q[MIE_MAC_FAULT] && mac_faulted_i;
   assign due_ext = mie_bit_q && mie_q[MIE_MEIE] && irq_ext_i && irq_allow_i && !in_job_i;
   assign irq_due_o = due_alu || due_mac || due_ext;
+
+  // Pending and enabled in mie, whatever mstatus.MIE holds
+  assign pending_alu = mie_q[MIE_ALU_FAULT] && alu_faulted_i;
+  assign pending_mac = mie_q[MIE_MAC_FAULT] && mac_faulted_i;
+  assign pending_ext = mie_q[MIE_MEIE] && irq_ext_i && irq_allow_i && !in_job_i;
+  assign irq_pending_o = pending_alu || pending_mac || pending_ext;
 
   always_comb begin
     if (due_alu) begin

@@ -17,6 +17,7 @@ EXECUTE_TO_WRITEBACK = 2
 REDIRECT_DELAY = 3
 TRAP_DELAY = 4
 INTERRUPT_DELAY = 4
+RESUME_DELAY = 4
 LOAD_USE_DISTANCE = 2
 REGISTER_LOAD_USE_DISTANCE = 3
 JUMP_LOAD_USE_DISTANCE = 3
@@ -74,6 +75,7 @@ class Controller:
         self.end_value = None
         self.end_cycle = None
         self.trap_cycle = None
+        self.resumes = []
 
     # ------------------------------------------------------------------------
     # Inputs in one cycle
@@ -89,15 +91,28 @@ class Controller:
             bits |= iss.MIE_MAC_FAULT
         return bits
 
-    def interrupt_at(self, cycle):
-        """Cause of the interrupt taken in cycle, or None."""
+    def interrupt_at(self, cycle, waiting=False):
+        """Cause of the interrupt taken in cycle, or None.
+
+        While waiting, mstatus.MIE is left out, because an interrupt that
+        mie enables ends the wait also without a trap.
+        """
         bits = self.mip_inputs(cycle)
         if self.in_job or not self.scenario.irq_allow.at(cycle):
             bits &= ~iss.MIE_MEIE
         self.hart.mip_inputs = bits
-        cause = self.hart.interrupt_pending()
+        cause = self.hart.interrupt_enabled() if waiting else self.hart.interrupt_pending()
         self.hart.mip_inputs = self.mip_inputs(cycle)
         return cause
+
+    def wake(self, cycle, cause, wfi_cycle):
+        """End a wait: the interrupt is taken, or with MIE clear the WFI's successor runs."""
+        if self.hart.mstatus_mie:
+            self.trap(cycle, cause, 0, self.hart.pc, INTERRUPT_DELAY, "interrupt")
+            return
+        self.front = cycle + RESUME_DELAY
+        self.resumes.append((wfi_cycle, cycle, cause))
+        self.events.append(Event(cycle, "resume", self.hart.pc, f"cause {cause:08x}"))
 
     # ------------------------------------------------------------------------
     # Trap entry
@@ -234,9 +249,9 @@ class Controller:
         while start is None or cycle < start:
             if cycle > limit:
                 raise ModelError(f"WFI at cycle {wfi_cycle} waits past the cycle limit")
-            cause = self.interrupt_at(cycle)
+            cause = self.interrupt_at(cycle, waiting=True)
             if cause is not None:
-                self.trap(cycle, cause, 0, self.hart.pc, INTERRUPT_DELAY, "interrupt")
+                self.wake(cycle, cause, wfi_cycle)
                 return
             cycle = self.next_input_change(cycle, start)
 
@@ -261,9 +276,9 @@ class Controller:
             job = source.start_at(cycle)
             if job is not None:
                 break
-            cause = self.interrupt_at(cycle)
+            cause = self.interrupt_at(cycle, waiting=True)
             if cause is not None:
-                self.trap(cycle, cause, 0, self.hart.pc, INTERRUPT_DELAY, "interrupt")
+                self.wake(cycle, cause, wfi_cycle)
                 return
             cycle += 1
 

@@ -509,6 +509,10 @@ class Hart:
         """Highest priority interrupt that is pending and enabled, or None."""
         if not self.mstatus_mie:
             return None
+        return self.interrupt_enabled()
+
+    def interrupt_enabled(self):
+        """Highest priority interrupt that is pending and enabled in mie, whatever mstatus.MIE holds."""
         pending = self.mip_inputs & self.mie
         for bit, cause in ((MIE_ALU_FAULT, INT_ALU_FAULT), (MIE_MAC_FAULT, INT_MAC_FAULT), (MIE_MEIE, INT_EXTERNAL)):
             if pending & bit:

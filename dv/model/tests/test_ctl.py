@@ -489,6 +489,32 @@ class Timing(unittest.TestCase):
         self.assertEqual(controller.hart.x[10], 0x1C)
         self.assertEqual(cycles(controller)[HANDLER], 46)
 
+    def test_wait_ends_without_trap_while_mie_clear(self):
+        setup = handler_setup() + li("t1", iss.MIE_MEIE | iss.MIE_ALU_FAULT) + [csr("csrrw", 0, iss.CSR_MIE, "t1")]
+        after = [csr("csrrs", "a0", iss.CSR_MCYCLE, 0), csr("csrrs", "a1", iss.CSR_MCAUSE, 0)] + end_sequence()
+        program = image((0, setup + [WFI] + after), (HANDLER, end_sequence()))
+        follow = 4 * len(setup) + 4
+        cases = (
+            ("external", Scenario(irq_ext=Level([(40, 1)])), 44),
+            ("pending at the WFI", Scenario(irq_ext=Level([(2, 1)])), 3 + len(setup) + 5),
+            ("cluster fault", Scenario(faults={"alu": [FaultWindow(40)]}), 44),
+        )
+        for name, scenario, execute in cases:
+            with self.subTest(name):
+                controller = run(program, scenario)
+                self.assertEqual(cycles(controller)[follow], execute + 2)
+                self.assertEqual(controller.hart.x[10], execute)
+                self.assertEqual(controller.hart.x[11], 0)
+                self.assertEqual(len(controller.resumes), 1)
+
+    def test_job_start_wins_over_resume(self):
+        setup = li("t1", iss.MIE_MEIE) + [csr("csrrw", 0, iss.CSR_MIE, "t1")]
+        entry = [csr("csrrs", "a0", iss.CSR_MCYCLE, 0)] + end_sequence()
+        scenario = Scenario(jobs=[Job(40, 0x200)], irq_ext=Level([(40, 1)]))
+        controller = run(image((0, setup + [WFI]), (0x200, entry)), scenario)
+        self.assertEqual(controller.hart.x[10], 43)
+        self.assertEqual(controller.resumes, [])
+
     def test_full_queue_wait(self):
         setup = li("a0", 16)
         body = setup + [vector("mac", 0, 5, 0, "a0", 0)] * 6

@@ -88,6 +88,11 @@ job_h:
 job_z:
         csrr    t1, mcycle
         addi    s11, s11, 9
+
+// With mstatus.MIE clear the external interrupt ends the wait without a trap
+        csrci   mstatus, 8
+        wfi
+        csrr    t2, mcycle
         j       mbp_pass
 
 // A fault level stays up, so its enable is cleared; external pulses end by themselves
