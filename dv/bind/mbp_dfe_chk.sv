@@ -91,8 +91,9 @@ module mbp_dfe_chk
   assert property (@(posedge clk_i) disable iff (!rst_ni) present |-> !in_reset)
   else mbp_tb_pkg::note_error($sformatf("%m: step presented while the channel is in reset"));
 
+  // A step presented in a hard reset cycle is dropped
   write_into_owned_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) present |=> owner[$past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && present |=> owner[$past(
       present_bank
   )] == OWNER_FE)
   else mbp_tb_pkg::note_error($sformatf("%m: step entered a bank that FE does not own"));
@@ -102,7 +103,7 @@ module mbp_dfe_chk
   else mbp_tb_pkg::note_error($sformatf("%m: front-end step refused"));
 
   lost_output_reported :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || in_reset) lost |=> overrun)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || in_reset) rst_ni && lost |=> overrun)
   else mbp_tb_pkg::note_error($sformatf("%m: lost output without an overrun"));
 
   logic input_lost;
@@ -114,7 +115,8 @@ module mbp_dfe_chk
   else mbp_tb_pkg::note_error($sformatf("%m: lost input beat without an overrun"));
 
   overrun_only_on_loss :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) overrun |-> input_lost || $past(lost))
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      overrun |-> input_lost || $past(rst_ni && lost))
   else mbp_tb_pkg::note_error($sformatf("%m: overrun without a lost sample"));
 
   // ==========================================================================

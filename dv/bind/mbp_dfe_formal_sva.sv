@@ -202,14 +202,15 @@ module mbp_dfe_formal_sva
   assert property (@(posedge clk_i) disable iff (!rst_ni || !filtering) req_i |-> bank_i == present_bank)
   else $error("dfe: step into bank %0d, expected %0d", bank_i, present_bank);
 
+  // A step presented in a hard reset cycle is dropped
   step_into_fe_bank :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) req_i |=> owner_i[$past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && req_i |=> owner_i[$past(
       bank_i
   )] == OWNER_FE)
   else $error("dfe: step entered a bank that FE does not hold");
 
   stored_on_entry :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stored_i == $past(req_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stored_i == $past(rst_ni && req_i))
   else $error("dfe: stored report differs from the step entering its bank");
 
   watch_address :

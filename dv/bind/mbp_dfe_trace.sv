@@ -16,12 +16,21 @@ module mbp_dfe_trace
 
   int    log_file = 0;
   string log_name;
+  string log_path;
 
   initial begin
     if ($value$plusargs("dfe_store_log=%s", log_name)) begin
-      log_file = $fopen($sformatf("%s.%m", log_name), "w");
+      log_path = $sformatf("%s.%m", log_name);
+      log_file = $fopen(log_path, "w");
     end
   end
+
+  // A run started again after a hard reset keeps only its own stores
+  task automatic restart();
+    if (log_file == 0) return;
+    $fclose(log_file);
+    log_file = $fopen(log_path, "w");
+  endtask
 
   // A step presented in cycle p enters its bank in p+1
   always @(posedge clk_i) begin

@@ -74,17 +74,19 @@ module mbp_xbar_chk
     assign changed_by_cmd = cmd_valid_q[1] && (cmd_bank_q[1] == BANK_W'(b));
     assign expected = (core_rst_q && core_owner(cmd_result_q[1])) ? OWNER_NONE : cmd_result_q[1];
 
+    // The copies of the last cycle are compared only when it was out of
+    // reset, because a one-cycle reset leaves them holding its state
     owner_changes_on_command :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !started_q)
-        owner[b] != owner_q[b] |->
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        started_q && owner[b] != owner_q[b] |->
           changed_by_cmd || (core_rst_q && core_owner(
         owner_q[b]
     ) && owner[b] == OWNER_NONE))
     else mbp_tb_pkg::note_error($sformatf("%m: owner of bank %0d changed without a command", b));
 
     owner_takes_command :
-    assert property (@(posedge clk_i) disable iff (!rst_ni || !started_q)
-        changed_by_cmd |-> owner[b] == expected)
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        started_q && changed_by_cmd |-> owner[b] == expected)
     else mbp_tb_pkg::note_error($sformatf("%m: bank %0d did not take its command", b));
 
     pending_one_cycle :
