@@ -2258,19 +2258,37 @@ not its timing.
   in both directions.
 * W beats are sent only after their AW handshake. ``rready`` and ``bready``
   are high from the second cycle after a hard reset.
-* One descriptor fetch is outstanding at a time, and at most 2 fetched
-  descriptors wait ahead of the one being transferred.
+* A descriptor starts at the address handshake of its first burst, and the
+  DMA acts on the start from the second cycle after that handshake. A
+  fetched descriptor waits from the beat of its fetch until it starts. One
+  descriptor fetch is outstanding at a time, and a fetch is requested only
+  while at most one fetched descriptor waits, so at most 2 wait.
 * A bad descriptor, or one whose fetch gets SLVERR or DECERR, stops the
   list after every earlier descriptor has completed and counts as a fault
   only then. No descriptor after it is fetched.
+* A descriptor's transfers start in the cycle in which its first burst is
+  planned, and its first request is presented 2 cycles later. This happens
+  at the earliest in the second cycle after the previous descriptor has
+  started, and only while no earlier request is queued or waiting on the
+  address channel of its direction and, for a LOAD, no descriptor fetch is
+  due.
 * If the DMA does not own a descriptor's bank when its transfers would
   start, the descriptor waits for the earlier ones to complete. If the bank
-  is still not owned then, the list stops with cause BANK and no request is
-  issued for it.
-* A descriptor is incomplete from its first burst until it completes. The
-  DMA presents no bank step after the cycle in which the owner in effect of
-  such a descriptor's bank stops being DMA, so at most 2 steps are refused.
-  ``DMA_ERR_DESC`` then holds the oldest incomplete descriptor on that bank.
+  is still not owned in the cycle after the last of them completes (the
+  second cycle after the last B response of a SAVE), the list stops with
+  cause BANK and no request is issued for it.
+* A descriptor is incomplete from the cycle after its transfers start until
+  it completes. The DMA presents no bank step after the cycle in which the
+  owner in effect of such a descriptor's bank stops being DMA, so at most 2
+  steps are refused. ``DMA_ERR_DESC`` then holds the oldest incomplete
+  descriptor on that bank. A descriptor whose completion comes in the cycle
+  in which the change takes effect, or earlier, is not faulted by it, and
+  for this rule a SAVE completes in the cycle after its last B response.
+* A request cannot be withdrawn once presented. When the bank of a
+  descriptor whose first request is presented but not accepted is taken,
+  the DMA faults at that change with cause BANK as above. The request still
+  waits for its handshake, and its burst then moves no data, because its W
+  beats have all strobes low and its read beats are not written.
 * A LOAD descriptor completes 2 cycles after its last write step is
   presented, and a SAVE descriptor at the B response of its last burst. No
   descriptor completes after a stop.
@@ -2292,8 +2310,8 @@ not its timing.
 * A START in the first cycle with BUSY at 0 is taken. BUSY is 1 from the
   cycle after a START is taken and never rises without one. A ``DMA_HEAD``
   write while busy applies to the next START. ``DMA_CUR_DESC`` holds the
-  descriptor whose first burst was issued most recently, and START does not
-  clear it.
+  descriptor that started most recently, from the second cycle after the
+  address handshake of its first burst, and START does not clear it.
 * After an ABORT write the DMA presents no new AR or AW request from the
   second cycle on. A request that is already valid waits for its handshake.
 * An ABORT written in cycle m cuts the transfers at cycle c = m-1. The read

@@ -97,6 +97,7 @@ module mbp_dma
   logic                                       fetch_req;
   logic       [       AXI_AW-1:0]             fetch_addr;
   logic                                       fetch_take;
+  logic                                       fetch_waiting;
   logic                                       desc_beat_valid;
   logic       [       AXI_DW-1:0]             desc_beat_data;
   logic       [              1:0]             desc_beat_resp;
@@ -109,9 +110,13 @@ module mbp_dma
   logic                                       credit_free;
   logic                                       load_ready;
   logic                                       load_push;
+  logic                                       load_idle;
+  logic                                       load_issue;
   logic                                       save_ready;
   logic       [DMA_ROW_COUNT_W:0]             save_rows_free;
   logic                                       save_push;
+  logic                                       save_idle;
+  logic                                       save_issue;
   logic                                       complete;
   logic                                       desc_done;
   logic                                       irq_done;
@@ -243,7 +248,9 @@ module mbp_dma
     fault = fault && run;
   end
 
-  assign complete = (bank_complete || write_complete) && !fault;
+  // A fault in the cycle of a completion concerns a later descriptor, so the
+  // completion stands
+  assign complete = bank_complete || write_complete;
 
   // ==========================================================================
   // Status
@@ -303,6 +310,7 @@ module mbp_dma
       .start_i      (start),
       .head_i       (head),
       .run_i        (run),
+      .waiting_i    (fetch_waiting),
       .fetch_req_o  (fetch_req),
       .fetch_addr_o (fetch_addr),
       .fetch_grant_i(fetch_take),
@@ -323,6 +331,10 @@ module mbp_dma
       .desc_i          (desc),
       .desc_pop_o      (desc_pop),
       .owner_i         (own.owner),
+      .load_idle_i     (load_idle),
+      .save_idle_i     (save_idle),
+      .issue_i         (load_issue || save_issue),
+      .waiting_o       (fetch_waiting),
       .fetch_req_i     (fetch_req),
       .fetch_take_i    (fetch_take),
       .retire_read_i   (retire_read),
@@ -359,6 +371,8 @@ module mbp_dma
       .burst_i        (burst),
       .push_i         (load_push),
       .ready_o        (load_ready),
+      .idle_address_o (load_idle),
+      .issue_o        (load_issue),
       .m_axi_arid_o   (m_axi_arid_o),
       .m_axi_araddr_o (m_axi_araddr_o),
       .m_axi_arlen_o  (m_axi_arlen_o),
@@ -396,6 +410,8 @@ module mbp_dma
       .push_i         (save_push),
       .ready_o        (save_ready),
       .rows_free_o    (save_rows_free),
+      .idle_address_o (save_idle),
+      .issue_o        (save_issue),
       .step_valid_o   (save_valid),
       .step_o         (save_step),
       .step_ready_i   (save_step_ready),

@@ -16,6 +16,7 @@ module mbp_dma_fetch
     input logic                             run_i,
 
     // Read address request
+    input  logic              waiting_i,
     output logic              fetch_req_o,
     output logic [AXI_AW-1:0] fetch_addr_o,
     input  logic              fetch_grant_i,
@@ -53,8 +54,9 @@ module mbp_dma_fetch
   // Fetch pointer
   // ==========================================================================
 
-  // One fetch at a time, because the next address comes with the beat
-  assign fetch_req_o  = run_i && !busy_q && !ended_q && !queue_full;
+  // One fetch at a time, because the next address comes with the beat. At
+  // most 2 fetched descriptors wait for their first address handshake.
+  assign fetch_req_o  = run_i && !busy_q && !ended_q && !queue_full && (queue_empty || !waiting_i);
   assign fetch_addr_o = {pointer_q, 4'd0};
 
   always_ff @(posedge clk_i) begin

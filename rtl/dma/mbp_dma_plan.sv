@@ -21,6 +21,12 @@ module mbp_dma_plan
     // Bank ownership in effect
     input owner_e [NUM_BANKS-1:0] owner_i,
 
+    // Address channels
+    input  logic load_idle_i,
+    input  logic save_idle_i,
+    input  logic issue_i,
+    output logic waiting_o,
+
     // Burst credits
     input  logic fetch_req_i,
     input  logic fetch_take_i,
@@ -62,11 +68,15 @@ module mbp_dma_plan
   /* verilator lint_off UNUSEDSIGNAL */
   dma_desc_t                                   cur_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                        started_q;
+  logic                                        opened_q;
   logic      [         AXI_AW-1:0]             next_addr_q;
   logic      [     DMA_ROWS_W-1:0]             rows_left_q;
   logic      [     DMA_SLOT_W-1:0]             cur_slot_q;
   logic      [         AXI_AW-1:0]             cur_desc_q;
+
+  // First request planned but not yet through its address handshake
+  logic                                        pending_q;
+  logic                                        issue_q;
 
   // Ring of descriptors in flight
   logic      [      DMA_SLOTS-1:0]             slot_valid_q;
@@ -89,16 +99,24 @@ module mbp_dma_plan
   logic                                        same_direction;
   logic                                        owned;
   logic                                        may_start;
+  logic                                        channel_idle;
   logic                                        room;
   logic                                        credit_ok;
   logic                                        plan;
+  logic                                        opening;
   logic                                        finishing;
   logic                                        load_next;
   logic                                        start_fault;
   logic                                        desc_fault;
   logic      [      DMA_SLOTS-1:0]             slot_lost;
+  logic                                        pending_lost;
+  logic                                        head_lost;
+  logic                                        younger_lost;
+  logic      [     DMA_SLOT_W-1:0]             younger_slot;
   logic                                        lost;
-  logic      [     DMA_SLOT_W-1:0]             lost_slot;
+  logic      [         AXI_AW-1:0]             waiting_addr;
+  logic      [         AXI_AW-1:0]             head_addr;
+  logic      [         AXI_AW-1:0]             second_addr;
 
   // ==========================================================================
   // Burst size
@@ -128,6 +146,10 @@ module mbp_dma_plan
   assign owned = (owner_i[cur_q.bank] == OWNER_DMA);
   assign may_start = !ring_full && same_direction;
 
+  // A descriptor opens only on a quiet address channel, so its first request
+  // is presented 2 cycles later and never waits behind another one
+  assign channel_idle = (cur_q.dir == DMA_DIR_LOAD) ? (load_idle_i && !fetch_req_i) : save_idle_i;
+
   assign room = (cur_q.dir == DMA_DIR_LOAD) ? load_ready_i
       : (save_ready_i && save_rows_free_i >= (DMA_ROW_COUNT_W + 1)'(beats));
 
@@ -138,14 +160,22 @@ module mbp_dma_plan
       : (credits_q < DMA_CREDIT_W'(DMA_MAX_OUTSTANDING));
   assign credit_free_o = (credits_q < DMA_CREDIT_W'(DMA_MAX_OUTSTANDING));
 
-  assign plan = run_i && good && (started_q || (may_start && owned)) && room && credit_ok;
+  assign plan = run_i && good && (opened_q || (may_start && owned && channel_idle)) && room
+      && credit_ok;
+  assign opening = plan && !opened_q;
   assign finishing = plan && (DMA_ROWS_W'(beats) == rows_left_q);
-  assign load_next = run_i && desc_valid_i && (!cur_valid_q || finishing);
+
+  // The next descriptor waits until this one's first request is through
+  assign load_next = run_i && desc_valid_i && (!cur_valid_q || (finishing && opened_q))
+      && (!pending_q || issue_q);
   assign desc_pop_o = load_next;
+
+  // Fetched descriptors without a first handshake, apart from the queue
+  assign waiting_o = (cur_valid_q && !opened_q) || pending_q;
 
   // A descriptor on a bank not held waits for the earlier ones before it
   // faults, because the bank may still be handed over in that time
-  assign start_fault = run_i && good && !started_q && may_start && !owned && ring_empty;
+  assign start_fault = run_i && good && !opened_q && may_start && !owned && ring_empty;
   assign desc_fault = run_i && cur_valid_q && cur_q.cause != DMA_CAUSE_NONE && ring_empty;
 
   // ==========================================================================
@@ -156,9 +186,9 @@ module mbp_dma_plan
     burst_o.len    = (DMA_BEATS_W - 1)'(beats - 1'b1);
     burst_o.bank   = cur_q.bank;
     burst_o.offset = cur_q.offset;
-    burst_o.open   = !started_q;
+    burst_o.open   = !opened_q;
     burst_o.last   = finishing;
-    burst_o.slot   = started_q ? cur_slot_q : tail_q;
+    burst_o.slot   = opened_q ? cur_slot_q : tail_q;
   end
 
   assign load_push_o = plan && cur_q.dir == DMA_DIR_LOAD;
@@ -170,22 +200,38 @@ module mbp_dma_plan
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
       cur_valid_q <= 1'b0;
-      started_q   <= 1'b0;
+      opened_q    <= 1'b0;
       next_addr_q <= '0;
       rows_left_q <= '0;
       cur_slot_q  <= '0;
     end else if (load_next) begin
       cur_valid_q <= 1'b1;
-      started_q   <= 1'b0;
+      opened_q    <= 1'b0;
       next_addr_q <= desc_i.sys_addr;
       rows_left_q <= desc_i.rows;
     end else if (plan) begin
       cur_valid_q <= !finishing;
-      started_q   <= 1'b1;
+      opened_q    <= 1'b1;
       next_addr_q <= next_addr_q + AXI_AW'({beats, 4'd0});
       rows_left_q <= rows_left_q - DMA_ROWS_W'(beats);
-      if (!started_q) begin
+      if (!opened_q) begin
         cur_slot_q <= tail_q;
+      end
+    end
+  end
+
+  // The handshake is registered before it starts the descriptor, so the
+  // ready inputs reach only these flops
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      pending_q <= 1'b0;
+      issue_q   <= 1'b0;
+    end else begin
+      issue_q <= issue_i && pending_q;
+      if (opening) begin
+        pending_q <= 1'b1;
+      end else if (issue_q) begin
+        pending_q <= 1'b0;
       end
     end
   end
@@ -199,7 +245,7 @@ module mbp_dma_plan
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       cur_desc_q <= '0;
-    end else if (plan && !started_q) begin
+    end else if (issue_q) begin
       cur_desc_q <= cur_q.addr;
     end
   end
@@ -217,7 +263,7 @@ module mbp_dma_plan
       ring_count_q <= '0;
       ring_dir_q   <= DMA_DIR_LOAD;
     end else begin
-      if (plan && !started_q) begin
+      if (issue_q) begin
         slot_valid_q[tail_q] <= 1'b1;
         tail_q <= tail_q + 1'b1;
         ring_dir_q <= cur_q.dir;
@@ -226,16 +272,16 @@ module mbp_dma_plan
         slot_valid_q[head_q] <= 1'b0;
         head_q <= head_q + 1'b1;
       end
-      if ((plan && !started_q) && !(complete_i && run_i)) begin
+      if (issue_q && !(complete_i && run_i)) begin
         ring_count_q <= ring_count_q + 1'b1;
-      end else if (!(plan && !started_q) && (complete_i && run_i)) begin
+      end else if (!issue_q && (complete_i && run_i)) begin
         ring_count_q <= ring_count_q - 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (plan && !started_q) begin
+    if (opening) begin
       slot_addr_q[tail_q] <= cur_q.addr;
       slot_bank_q[tail_q] <= cur_q.bank;
       slot_irq_q[tail_q]  <= cur_q.irq;
@@ -269,17 +315,27 @@ module mbp_dma_plan
     end
   end
 
+  // A presented request cannot be withdrawn, so a pending descriptor is
+  // watched like one in the ring
+  assign pending_lost = pending_q && owner_i[cur_q.bank] != OWNER_DMA;
+
   // Oldest descriptor on a lost bank, so the record names the first one hit
   always_comb begin
-    lost = 1'b0;
-    lost_slot = head_q;
-    for (int age = DMA_SLOTS - 1; age >= 0; age--) begin
+    younger_lost = pending_lost;
+    younger_slot = tail_q;
+    for (int age = DMA_SLOTS - 1; age >= 1; age--) begin
       if (slot_lost[head_q+DMA_SLOT_W'(age)]) begin
-        lost = 1'b1;
-        lost_slot = head_q + DMA_SLOT_W'(age);
+        younger_lost = 1'b1;
+        younger_slot = head_q + DMA_SLOT_W'(age);
       end
     end
   end
+
+  // A head that completes in the cycle of the change keeps its completion,
+  // because its last access or response came before the change. The
+  // completion enters only the last gate, to keep the bank refusal path short.
+  assign head_lost = slot_lost[head_q] && !complete_i;
+  assign lost = head_lost || younger_lost;
 
   // ==========================================================================
   // Faults
@@ -291,7 +347,7 @@ module mbp_dma_plan
     if (run_i && lost) begin
       fault_o = 1'b1;
       fault_cause_o = DMA_CAUSE_BANK;
-      fault_addr_o = slot_addr_q[lost_slot];
+      fault_addr_o = head_lost ? slot_addr_q[head_q] : slot_addr_q[younger_slot];
     end else if (start_fault) begin
       fault_o = 1'b1;
       fault_cause_o = DMA_CAUSE_BANK;
@@ -307,15 +363,19 @@ module mbp_dma_plan
   // Oldest unfinished descriptor
   // ==========================================================================
   always_comb begin
-    if (!ring_empty) begin
-      oldest_addr_o = slot_addr_q[head_q];
-    end else if (cur_valid_q) begin
-      oldest_addr_o = cur_q.addr;
+    if (cur_valid_q || pending_q) begin
+      waiting_addr = cur_q.addr;
     end else if (desc_valid_i) begin
-      oldest_addr_o = desc_i.addr;
+      waiting_addr = desc_i.addr;
     end else begin
-      oldest_addr_o = fetch_addr_i;
+      waiting_addr = fetch_addr_i;
     end
   end
+
+  assign head_addr = ring_empty ? waiting_addr : slot_addr_q[head_q];
+  assign second_addr = (ring_count_q > RING_COUNT_W'(1)) ? slot_addr_q[head_q+1'b1] : waiting_addr;
+
+  // Taken after the completion of this cycle
+  assign oldest_addr_o = complete_i ? second_addr : head_addr;
 
 endmodule

@@ -23,6 +23,8 @@ module mbp_dma_rd
     input  dma_burst_t burst_i,
     input  logic       push_i,
     output logic       ready_o,
+    output logic       idle_address_o,
+    output logic       issue_o,
 
     // AXI4 read address
     output logic [AXI_IDW-1:0] m_axi_arid_o,
@@ -110,16 +112,21 @@ module mbp_dma_rd
   );
 
   assign ready_o = !queue_full;
+  assign idle_address_o = queue_empty && !ar_valid_q;
 
   // ==========================================================================
   // Read address
   // ==========================================================================
 
-  // Descriptor fetches go first, because a short list waits on them
+  // Descriptor fetches go first, because a short list waits on them. The
+  // first burst of a descriptor goes ahead of a fetch, so that its request
+  // follows its planning by a fixed 2 cycles.
   assign ar_free = !ar_valid_q || m_axi_arready_i;
-  assign fetch_take_o = run_i && ar_free && fetch_req_i && credit_free_i;
+  assign fetch_take_o = run_i && ar_free && fetch_req_i && credit_free_i
+      && (queue_empty || !queued.open);
   assign ar_load_data = run_i && ar_free && !fetch_take_o && !queue_empty;
   assign ar_handshake = ar_valid_q && m_axi_arready_i;
+  assign issue_o = ar_handshake && !ar_tag_q.is_desc && ar_tag_q.burst.open;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -18,6 +18,8 @@ module mbp_dma_wr
     input  logic                           push_i,
     output logic                           ready_o,
     output logic       [DMA_ROW_COUNT_W:0] rows_free_o,
+    output logic                           idle_address_o,
+    output logic                           issue_o,
 
     // Bank read steps and their data
     output logic                   step_valid_o,
@@ -88,6 +90,7 @@ module mbp_dma_wr
   logic                             aw_full;
   logic                             aw_load;
   logic                             aw_valid_q;
+  logic                             aw_open_q;
   logic           [     AXI_AW-1:0] aw_addr_q;
   logic           [DMA_BEATS_W-2:0] aw_len_q;
   dma_write_tag_t                   aw_tag_q;
@@ -113,6 +116,7 @@ module mbp_dma_wr
   logic                             b_tag_empty;
 
   assign ready_o = !step_full && !aw_full;
+  assign idle_address_o = aw_empty && !aw_valid_q;
 
   // ==========================================================================
   // Bank read steps
@@ -205,6 +209,7 @@ module mbp_dma_wr
 
   assign aw_load = run_i && (!aw_valid_q || m_axi_awready_i) && !aw_empty;
   assign aw_handshake = aw_valid_q && m_axi_awready_i;
+  assign issue_o = aw_handshake && aw_open_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -218,6 +223,7 @@ module mbp_dma_wr
 
   always_ff @(posedge clk_i) begin
     if (aw_load) begin
+      aw_open_q     <= aw_burst.open;
       aw_addr_q     <= aw_burst.addr;
       aw_len_q      <= aw_burst.len;
       aw_tag_q.last <= aw_burst.last;

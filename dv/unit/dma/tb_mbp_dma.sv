@@ -442,6 +442,58 @@ module tb_mbp_dma;
   endtask
 
   // ==========================================================================
+  // Descriptor starts and fetches at the ports
+  // ==========================================================================
+
+  // A descriptor starts at the address handshake of its first burst, found
+  // by its system address in list order. It waits from the beat of its fetch
+  // until then. Only the first B response of a list is kept.
+  bit              watch_starts = 1'b0;
+  int unsigned     next_start = 0;
+  longint unsigned start_cycle          [$];
+  int unsigned     fetched = 0;
+  int unsigned     most_waiting = 0;
+  bit              read_is_fetch        [$];
+  longint unsigned data_beat_cycle = 0;
+  longint unsigned b_cycle = 0;
+  longint unsigned write_step_cycle = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (arvalid && arready) read_is_fetch.push_back(araddr < DATA_BASE);
+      if (rvalid && rready && read_is_fetch.size() != 0) begin
+        if (read_is_fetch[0]) fetched++;
+        else data_beat_cycle = cycle;
+        if (rlast) void'(read_is_fetch.pop_front());
+      end
+      if (bvalid && bready && b_cycle == 0) b_cycle = cycle;
+      if (bank_port.req && bank_port.write) write_step_cycle = cycle;
+      if (watch_starts && next_start < list.size()) begin
+        if ((!list[next_start].save && arvalid && arready && araddr == list[next_start].sys)
+            || (list[next_start].save && awvalid && awready && awaddr == list[next_start].sys)) begin
+          start_cycle.push_back(cycle);
+          next_start++;
+        end
+      end
+      if (watch_starts && fetched > next_start && fetched - next_start > most_waiting) begin
+        most_waiting = fetched - next_start;
+      end
+    end
+  end
+
+  task automatic watch_list();
+    watch_starts     = 1'b1;
+    next_start       = 0;
+    fetched          = 0;
+    most_waiting     = 0;
+    data_beat_cycle  = 0;
+    b_cycle          = 0;
+    write_step_cycle = 0;
+    start_cycle.delete();
+    read_is_fetch.delete();
+  endtask
+
+  // ==========================================================================
   // Checks
   // ==========================================================================
   task automatic check_banks(input string what);
@@ -1162,6 +1214,342 @@ module tb_mbp_dma;
     end
   endtask
 
+  // ==========================================================================
+  // Descriptor start at the address handshake
+  // ==========================================================================
+
+  // D0 is a one-row LOAD whose read beat is held, so the SAVEs after it start
+  // only once it has completed. Returns with awready held low and D1 ready
+  // to present its write request.
+  task automatic hold_first_load(input string what);
+    u_mem.set_backpressure(0, 0, 0, 0, 0);
+    write_list();
+    watch_list();
+    start_list();
+    wait (fetched >= 2);
+    u_mem.set_backpressure(0, 0, 0, 0, 100);
+    repeat (40) @(posedge clk);
+    if (data_reads != 1 || u_mem.read_beat_count != 2) begin
+      note_error($sformatf(
+                 "%s: %0d data reads and %0d read beats before the hold",
+                 what,
+                 data_reads,
+                 u_mem.read_beat_count
+                 ));
+    end
+    u_mem.set_backpressure(100, 0, 0, 0, 100);
+    repeat (3) @(posedge clk);
+    u_mem.set_backpressure(100, 0, 0, 0, 0);
+  endtask
+
+  // Reads DMA_CUR_DESC in count consecutive cycles. The descriptor expected
+  // in cycle t is the one whose first handshake came last before t-1.
+  task automatic check_cur_desc(input string what, input int unsigned count);
+    logic [31:0] samples[$];
+    longint unsigned first;
+    int unsigned mismatches = 0;
+    reg_bus.req  <= 1'b1;
+    reg_bus.we   <= 1'b0;
+    reg_bus.addr <= {PAGE_DMA, DMA_CUR_DESC};
+    @(posedge clk);
+    first = cycle;
+    for (int unsigned index = 0; index < count; index++) begin
+      if (index == count - 1) reg_bus.req <= 1'b0;
+      @(posedge clk);
+      samples.push_back(reg_bus.rdata);
+    end
+    foreach (samples[index]) begin
+      longint unsigned read_cycle = first + 64'(index);
+      logic [31:0] expected = '0;
+      foreach (start_cycle[started]) begin
+        if (start_cycle[started] + 2 <= read_cycle) expected = list[started].addr;
+      end
+      if (samples[index] !== expected) begin
+        if (mismatches < 4) begin
+          $display("%s: DMA_CUR_DESC in cycle %0d is 0x%08h, expected 0x%08h", what, read_cycle,
+                   samples[index], expected);
+        end
+        mismatches++;
+      end
+    end
+    if (mismatches > 0)
+      note_error($sformatf("%s: %0d reads of DMA_CUR_DESC differ", what, mismatches));
+  endtask
+
+  task automatic test_start();
+    logic [127:0] none[int unsigned];
+    longint unsigned release_cycle;
+
+    // D2's bank is released while D1's write request waits. D1 completes,
+    // then the list stops at D2 without a request for it.
+    fill_memories();
+    reset_counts();
+    list.delete();
+    list.push_back(make_desc(desc_addr(0), 1'b0, 0, 'h000, 1, data_addr('h010), 1'b1));
+    list.push_back(make_desc(desc_addr(1), 1'b1, 1, 'h040, 1, data_addr('h020), 1'b1));
+    list.push_back(make_desc(desc_addr(2), 1'b1, 2, 'h080, 1, data_addr('h030)));
+    list.push_back(make_desc(desc_addr(3), 1'b1, 3, 'h0C0, 1, data_addr('h040)));
+    hold_first_load("start release");
+    wait (awvalid);
+    repeat (30) @(posedge clk);
+    release_cycle = cycle + 1;
+    u_bank.command(2, OWNER_NONE);
+    repeat (120) @(posedge clk);
+    if (u_mem.write_burst_count != 0) note_error("start release: awready was not held");
+    u_mem.set_backpressure(0, 0, 0, 0, 0);
+    apply_rows(list[0], 1);
+    apply_rows(list[1], 1);
+    run_to_fault("start release", DMA_CAUSE_BANK, 2, list[2].addr, none);
+    if (u_mem.write_burst_count != 1 || u_bank.refused_steps != 0) begin
+      note_error($sformatf(
+                 "start release: %0d write bursts and %0d refused steps, expected 1 and 0",
+                 u_mem.write_burst_count,
+                 u_bank.refused_steps
+                 ));
+    end
+    if (start_cycle.size() != 2 || start_cycle[1] <= release_cycle + 2) begin
+      note_error("start release: D1 did not wait across the release");
+    end
+    if (most_waiting > 2) begin
+      note_error($sformatf("start release: %0d fetched descriptors waited", most_waiting));
+    end
+    u_bank.set_owner(2, OWNER_DMA);
+    @(posedge clk);
+
+    // Prefetch depth while the first SAVE waits for awready
+    fill_memories();
+    reset_counts();
+    list.delete();
+    list.push_back(make_desc(desc_addr(0), 1'b0, 0, 'h000, 1, data_addr('h010)));
+    for (int index = 1; index < 8; index++) begin
+      list.push_back(make_desc(
+                     desc_addr(index), 1'b1, index, 'h100, 1, data_addr('h100 + index * 'h10)));
+    end
+    hold_first_load("start prefetch");
+    fork
+      begin
+        repeat (150) @(posedge clk);
+        u_mem.set_backpressure(0, 0, 0, 0, 0);
+      end
+      check_cur_desc("start prefetch", 300);
+    join
+    wait_idle("start prefetch");
+    foreach (list[index]) apply_rows(list[index], 1);
+    check_banks("start prefetch");
+    check_system("start prefetch", none);
+    check_status("start prefetch", 1'b1, DMA_CAUSE_NONE, list.size(), '0, 0);
+    if (most_waiting != 2) begin
+      note_error($sformatf(
+                 "start prefetch: at most %0d fetched descriptors waited, expected 2", most_waiting
+                 ));
+    end
+
+    // DMA_CUR_DESC while the first LOAD after a SAVE waits for arready
+    fill_memories();
+    reset_counts();
+    list.delete();
+    list.push_back(make_desc(desc_addr(0), 1'b1, 0, 'h000, 1, data_addr('h010)));
+    for (int index = 1; index < 4; index++) begin
+      list.push_back(make_desc(
+                     desc_addr(index), 1'b0, index, 'h200, 1, data_addr('h200 + index * 'h10)));
+    end
+    u_mem.set_backpressure(0, 0, 0, 100, 0);
+    write_list();
+    watch_list();
+    start_list();
+    wait (fetched >= 3);
+    repeat (10) @(posedge clk);
+    u_mem.set_backpressure(0, 0, 100, 0, 0);
+    fork
+      begin
+        repeat (150) @(posedge clk);
+        u_mem.set_backpressure(0, 0, 0, 0, 0);
+      end
+      check_cur_desc("start current", 300);
+    join
+    wait_idle("start current");
+    foreach (list[index]) apply_rows(list[index], 1);
+    check_banks("start current");
+    check_system("start current", none);
+    check_status("start current", 1'b1, DMA_CAUSE_NONE, list.size(), '0, 0);
+    if (start_cycle.size() != 4 || start_cycle[1] < b_cycle + 140) begin
+      note_error("start current: D1's read request did not wait for arready");
+    end
+
+    // The bank of a SAVE whose first request is presented but not accepted is
+    // taken. The fault is at the change and the beat goes out without strobes.
+    for (int pass = 0; pass < 2; pass++) begin
+      string what = $sformatf("start presented pass %0d", pass);
+      logic [31:0] samples[$];
+      fill_memories();
+      reset_counts();
+      list.delete();
+      list.push_back(make_desc(desc_addr(0), pass[0], 4, 'h300, 1, data_addr('h300), 1'b1));
+      write_list();
+      watch_list();
+      u_mem.set_backpressure(0, 0, 0, 0, 0);
+      start_list();
+      wait (fetched >= 1);
+      if (pass == 0) u_mem.set_backpressure(0, 0, 100, 0, 0);
+      else u_mem.set_backpressure(100, 0, 0, 0, 0);
+      wait ((pass == 0) ? (arvalid && araddr == list[0].sys) : (awvalid && awaddr == list[0].sys));
+      repeat (5) @(posedge clk);
+      fork
+        u_bank.command(4, OWNER_FE);
+      join_none
+      sample_status(6, samples);
+      foreach (samples[index]) begin
+        logic [31:0] expected = status_word(
+            1'b1, 1'b0, 1'b0, (index < 3) ? DMA_CAUSE_NONE : DMA_CAUSE_BANK
+        );
+        if (samples[index] !== expected) begin
+          note_error($sformatf(
+                     "%s: DMA_STATUS in cycle m+%0d is 0x%08h, expected 0x%08h",
+                     what,
+                     index,
+                     samples[index],
+                     expected
+                     ));
+        end
+      end
+      u_mem.set_backpressure(0, 0, 0, 0, 0);
+      run_to_fault(what, DMA_CAUSE_BANK, 0, list[0].addr, none);
+      if (start_cycle.size() != 1) begin
+        note_error($sformatf("%s: %0d descriptors started, expected 1", what, start_cycle.size()));
+      end
+      if (u_bank.refused_steps != 0) note_error($sformatf("%s: steps were refused", what));
+      u_bank.set_owner(4, OWNER_DMA);
+      @(posedge clk);
+    end
+    watch_starts = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Completion in the cycle of a bank change
+  // ==========================================================================
+
+  // A one-row descriptor on bank 1 is let go at a swept distance from a
+  // TRANSFER of its bank, for a SAVE from 6 cycles before to 6 after. It completes when its completion comes by the
+  // cycle e in which the change takes effect, that is with its last write
+  // step by e-2 (LOAD) or its B response by e-1 (SAVE).
+  task automatic test_change_done();
+    localparam int unsigned BANK = 1;
+    logic [127:0] none[int unsigned];
+    for (int pass = 0; pass < 2; pass++) begin
+      int unsigned outcomes[2] = '{0, 0};
+      for (int delay = 0; delay <= 12; delay++) begin
+        string what = $sformatf("change done pass %0d delay %0d", pass, delay);
+        longint unsigned effect_cycle;
+        longint unsigned last_cycle;
+        bit completed;
+        fill_memories();
+        reset_counts();
+        u_mem.set_backpressure(0, 0, 0, 0, 0);
+        list.delete();
+        list.push_back(make_desc(desc_addr(0), pass[0], BANK, 'h400, 1, data_addr('h400), 1'b1));
+        write_list();
+        watch_list();
+        start_list();
+        wait (fetched >= 1);
+        if (pass == 0) u_mem.set_backpressure(0, 0, 0, 0, 100);
+        else u_mem.set_backpressure(0, 0, 0, 100, 0);
+        repeat (40) @(posedge clk);
+        @(posedge clk);
+        fork
+          begin
+            repeat (delay) @(posedge clk);
+            effect_cycle = cycle + 3;
+            u_bank.command(BANK, OWNER_FE);
+          end
+          begin
+            repeat ((pass == 0) ? 0 : 6) @(posedge clk);
+            u_mem.set_backpressure(0, 0, 0, 0, 0);
+          end
+        join
+        wait_idle(what);
+        last_cycle = (pass == 0) ? write_step_cycle + 2 : b_cycle + 1;
+        completed  = last_cycle <= effect_cycle && (pass == 1 || write_step_cycle != 0);
+        outcomes[completed]++;
+        if (completed) begin
+          apply_rows(list[0], 1);
+          check_banks(what);
+          check_system(what, none);
+          check_status(what, 1'b1, DMA_CAUSE_NONE, 1, '0, 1);
+        end else begin
+          if (pass == 1) begin
+            apply_rows(list[0], 1);
+            check_system(what, none);
+          end else begin
+            check_banks(what);
+          end
+          check_status(what, 1'b0, DMA_CAUSE_BANK, 0, list[0].addr, 0);
+        end
+        u_bank.set_owner(BANK, OWNER_DMA);
+        @(posedge clk);
+      end
+      if (outcomes[0] == 0 || outcomes[1] == 0) begin
+        note_error($sformatf("change done pass %0d: the sweep did not reach both outcomes", pass));
+      end
+    end
+    watch_starts = 1'b0;
+  endtask
+
+  // ==========================================================================
+  // Completion in the cycle of an ABORT
+  // ==========================================================================
+
+  // D0 is let go at a swept distance from an ABORT written in cycle m, with
+  // c = m-1. D0 has completed when its read beat came before c-2 (LOAD) or
+  // its B response before m (SAVE), and DMA_ERR_DESC then names D1. A read
+  // beat taken before c reaches the bank in either case.
+  task automatic test_abort_done();
+    logic [127:0] none[int unsigned];
+    for (int pass = 0; pass < 2; pass++) begin
+      int unsigned outcomes[2] = '{0, 0};
+      for (int delay = 0; delay <= 10; delay++) begin
+        string what = $sformatf("abort done pass %0d delay %0d", pass, delay);
+        longint unsigned abort_cycle;
+        bit completed;
+        fill_memories();
+        reset_counts();
+        u_mem.set_backpressure(0, 0, 0, 0, 0);
+        list.delete();
+        list.push_back(make_desc(desc_addr(0), pass[0], 1, 'h500, 1, data_addr('h500), 1'b1));
+        list.push_back(make_desc(desc_addr(1), 1'b1, 2, 'h000, 64, data_addr('h600)));
+        write_list();
+        watch_list();
+        start_list();
+        wait (fetched >= 2);
+        if (pass == 0) u_mem.set_backpressure(0, 0, 0, 0, 100);
+        else u_mem.set_backpressure(0, 0, 0, 100, 0);
+        repeat (40) @(posedge clk);
+        @(posedge clk);
+        u_mem.set_backpressure(0, 0, 0, 0, 0);
+        repeat (delay) @(posedge clk);
+        abort_cycle = cycle + 1;
+        reg_bus.req   <= 1'b1;
+        reg_bus.we    <= 1'b1;
+        reg_bus.addr  <= {PAGE_DMA, DMA_CTRL};
+        reg_bus.wdata <= 32'h2;
+        @(posedge clk);
+        reg_bus.req <= 1'b0;
+        wait_idle(what);
+        completed = (pass == 0) ? data_beat_cycle != 0 && data_beat_cycle + 3 < abort_cycle
+            : b_cycle != 0 && b_cycle < abort_cycle;
+        outcomes[completed]++;
+        if (pass == 0) begin
+          if (data_beat_cycle != 0 && data_beat_cycle + 1 < abort_cycle) apply_rows(list[0], 1);
+          check_banks(what);
+        end
+        check_status(what, 1'b0, DMA_CAUSE_ABORT, completed, list[completed].addr, completed);
+      end
+      if (outcomes[0] == 0 || outcomes[1] == 0) begin
+        note_error($sformatf("abort done pass %0d: the sweep did not reach both outcomes", pass));
+      end
+    end
+    watch_starts = 1'b0;
+  endtask
+
   task automatic test_order();
     for (int pass = 0; pass < 2; pass++) begin
       fill_memories();
@@ -1289,6 +1677,9 @@ module tb_mbp_dma;
     if (test_name == "cex_1" || test_name == "all") test_cex_1();
     if (test_name == "cex_2" || test_name == "all") test_cex_2();
     if (test_name == "order" || test_name == "all") test_order();
+    if (test_name == "start" || test_name == "all") test_start();
+    if (test_name == "change_done" || test_name == "all") test_change_done();
+    if (test_name == "abort_done" || test_name == "all") test_abort_done();
     if (test_name == "random" || test_name == "all") test_random(random_lists);
 
     repeat (10) @(posedge clk);
