@@ -356,22 +356,27 @@ module mbp_dfe_fir
   // The result is left unregistered so that it reaches the crossbar in the
   // cycle after the sum, which the latency of 11 cycles requires
   localparam int unsigned FLOOR_W = ACC_W - FRAC_W;
-  localparam logic signed [FLOOR_W:0] PART_MAX = (FLOOR_W + 1)'(2 ** (IQ_W - 1) - 1);
-  localparam logic signed [FLOOR_W:0] PART_MIN = -(FLOOR_W + 1)'(2 ** (IQ_W - 1));
 
+  localparam logic signed [FLOOR_W-1:0] FLOOR_MAX = FLOOR_W'(2 ** (IQ_W - 1) - 1);
+  localparam logic signed [FLOOR_W-1:0] FLOOR_MIN = -FLOOR_W'(2 ** (IQ_W - 1));
+
+  // The limits are compared on the floor part, beside the increment, so the
+  // carry of the increment stays off the saturation select
   function automatic logic [IQ_W-1:0] round_sat(input acc_t sum);
     logic signed [FLOOR_W-1:0] floor_part;
     logic                      round_up;
-    logic signed [  FLOOR_W:0] rounded;
+    logic                      above;
+    logic                      below;
     floor_part = sum[ACC_W-1:FRAC_W];
     round_up   = sum[FRAC_W-1] && ((|sum[FRAC_W-2:0]) || sum[FRAC_W]);
-    rounded    = (FLOOR_W + 1)'(floor_part) + (FLOOR_W + 1)'(round_up);
-    if (rounded > PART_MAX) begin
-      return IQ_W'(PART_MAX);
-    end else if (rounded < PART_MIN) begin
-      return IQ_W'(PART_MIN);
+    above      = (floor_part > FLOOR_MAX) || ((floor_part == FLOOR_MAX) && round_up);
+    below      = (floor_part < FLOOR_MIN - 1) || ((floor_part == FLOOR_MIN - 1) && !round_up);
+    if (above) begin
+      return IQ_W'(FLOOR_MAX);
+    end else if (below) begin
+      return IQ_W'(FLOOR_MIN);
     end
-    return rounded[IQ_W-1:0];
+    return floor_part[IQ_W-1:0] + IQ_W'(round_up);
   endfunction
 
   // An output in flight from the cycle after its start to its valid cycle
