@@ -164,6 +164,9 @@ again, and its lists of tests were not copied into the table.
    * - ``cover_step_at_handover``
      - A step enters a bank in the cycle its new owner takes effect
      - ``top_mac_share``, ``top_mac_take_1``, ``xbar`` and 1 more
+   * - ``cover_collision_at_handover``
+     - A bank is granted to the new owner's port while a lower-numbered port of the old owner enters it in the same cycle
+     - ``xbar``, ``top_xbar_take_dma``, ``top_xbar_take_alu``, ``top_xbar_take_mac``
    * - ``cover_fire_at_wfi``
      - A trigger fires in the cycle the WFI that ends a job is in execute
      - ``top_trig_arm_store``, ``top_trig_start_decide``

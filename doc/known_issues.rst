@@ -27,7 +27,7 @@ found by a test, a probe or by reading the design, each with its reason.
    * - DEMAP keeps the dump-period check
      - A ``POST`` period above 4096 is a configuration error of every operation, so it faults a DEMAP too, although DEMAP never dumps. The specification keeps the rule to treat every operation alike
    * - Synthesis margins move from run to run
-     - ``make synth`` and ``make synth SYNTH_BUILD=min`` meet 2.713 ns in every unit at commit ``e33cf69`` (worst slack +60.0 ps and +129.6 ps) and on the block with BFLY4 at ``bea01db`` (+185.9 ps and +116.5 ps). Synthesis gives the same netlist for the same inputs, but a change in one unit moves the margins of others by up to about 250 ps. During the BFLY4 closure the controller, the ALU and MAC sequencers and the front end each missed in one run (worst -106.6 ps) on paths through unbuffered enables of 75 to 122 loads, and five changes without effect at the ports closed them (Marbach-BBP Implementation, section Radix-4 Datapath). A maximum fan-out in the constraints made the front end miss by up to 257.6 ps and was not taken. The next change of any unit can bring such a miss back. The layouts, which buffer every net, are the figures that count
+     - ``make synth`` and ``make synth SYNTH_BUILD=min`` meet the clock of 2712.67 ps (368.64 MHz) in every unit on commit ``d08825d``, with worst slack +17.8 ps and +52.8 ps. Synthesis gives the same netlist for the same inputs, but a change in one unit moves the margins of others by up to about 250 ps. On commit ``1d81c51``, whose front end was that of release 1.0 with the later work, the default build missed by 14.4 ps in the front end's rounding, which ``d08825d`` mended in the RTL. During the BFLY4 closure the controller, the ALU and MAC sequencers and the front end each missed in one run (worst -106.6 ps) on paths through unbuffered enables of 75 to 122 loads, and five changes without effect at the ports closed them (Marbach-BBP Implementation, section Radix-4 Datapath). A maximum fan-out in the constraints made the front end miss by up to 257.6 ps and was not taken. The next change of any unit can bring such a miss back. The layouts, which buffer every net, are the figures that count
    * - The release whole-block layout misses the slew check and is not proved equal
      - On the release RTL ``make pnr PNR_UNIT=mbp_top`` routes the whole default build with no DRC violation and positive setup and hold slack at both corners, but leaves 136 pins over the slew limit (worst 449 ps against 320 ps) after two runs, and the equivalence check of its routed netlist had not decided. The release is signed off on the 13 unit layouts, which pass every check and are proved equal to their RTL. ``mbp_top`` itself, 110 cells of glue, lies only in the whole-block layout. On the RTL with BFLY4 the whole block passes every check and is proved equal (row of the whole block with BFLY4), but the release RTL was not laid out again. Hold margins of ``mbp_dma_host`` (+2.0 ps) and ``mbp_dma_mbx`` (+4.7 ps) are thin
    * - Gate-level run without delays or bound checks
@@ -84,3 +84,9 @@ found by a test, a probe or by reading the design, each with its reason.
      - ``top_irq_trap`` places the external interrupt, ``top_irq_trap_alu`` the ALU fault interrupt and ``top_irq_trap_mac`` the MAC fault interrupt in each cycle from 4 before to 8 after the execute cycle of each kind of precise trap, and the ALU fault interrupt also from 30 to 37 cycles after a divide enters execute. A stale arm reaches the controller at most 4 cycles after the arming store, so from 4 cycles after the trap on the external interrupt comes from MAC_FAULT, enabled in ``EVT_IRQ_EN_CTL``. Later arrivals in the handler and an MRET that meets a newly arrived interrupt are covered only at the handler lengths of these programs. The MAC fault meets the ALU fault only around a divide, which holds both to its end, and in the ALU fault handler, never at an instruction that traps. The model does not raise ALU_FAULT in ``EVT_IRQ_STATUS``, so ALU_FAULT is not used as an external source and the ALU sweep loads ``VSEQ_STATUS`` instead of the interrupt status
    * - A dropped push meets the external interrupt only after its execute cycle
      - An interrupt taken from 3 cycles before to the execute cycle of a push in the fault cycle delays the push past that cycle, so it then traps on the faulted check in execute instead of being dropped. ``top_irq_trap_alu`` covers both outcomes, and the drop meets the external interrupt in each cycle from its memory stage to 7 cycles after it. Only a configuration write is dropped in that sweep, and only in the ALU cluster
+   * - The front-end store log records presented steps
+     - The store log of the front-end tests (``mbp_dfe_trace``) writes the step that a channel presents to its bank, not the write that the crossbar accepts, so ``--compare-stores`` passes when a store is refused. A lost output is caught by the saved memory image and the bound checks of the channel, as in ``top_xbar_take_dma`` and ``top_xbar_take_alu``
+   * - DMA descriptors open only on an idle address channel
+     - A descriptor's first burst is planned only while no earlier request of its direction is queued or waiting, and for a LOAD while no descriptor fetch is due, so that its first request follows by exactly 2 cycles. Back-to-back descriptors of one row therefore start at least 4 cycles apart, and a list of short descriptors that change direction has at most 2 descriptors fetched ahead, as the specification states. Long lists keep 1 row a cycle (``dma_throughput``). The deadline by which a descriptor's bank must be owned is tested well ahead of it in ``top_dma_edges`` and across it in ``dma_start``, and the ABORT's strobe rule is not checked in ``top_dma_edges``, whose abort phase presents no write request before m+2
+   * - WFI resumes are tested at few arrival cycles
+     - ``top_irq_wfi`` ends a wait with ``mstatus.MIE`` at 0 by an interrupt pending before the WFI, one raised just before it, a host doorbell during the wait and an ALU fault in the first cycle of the wait. The host doorbell's cycle is taken from the testbench's log, so the test checks the resume relative to the host write rather than the write's own timing
