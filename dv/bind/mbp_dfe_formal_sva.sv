@@ -84,7 +84,14 @@ module mbp_dfe_formal_sva
   // takes the channel's counter in the next reset
   logic                   resampled_q;
 
-  assign filtering = !cfg_i.rs_enable;
+  // RS_ENABLE of the last cycle keeps the checks off at the edge that clears
+  // it, because a disable condition is read after its edge. The copy has no
+  // reset, so that a hard reset does not clear it together with RS_ENABLE.
+  logic                   rs_enable_q;
+
+  always_ff @(posedge clk_i) rs_enable_q <= cfg_i.rs_enable;
+
+  assign filtering = !cfg_i.rs_enable && !rs_enable_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin

@@ -31,7 +31,8 @@ module mbp_dfe_resamp_chk
   // The schedule keeps the two multipliers apart only for filter outputs at
   // least six cycles apart, the filter's own occupancy
   filter_outputs_six_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) arrive |=> !arrive [* 5])
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+      rst_ni && arrive |=> !arrive [* 5])
   else mbp_tb_pkg::note_error($sformatf("%m: filter outputs closer than six cycles"));
 
   // ==========================================================================
@@ -75,6 +76,8 @@ module mbp_dfe_resamp_chk
 
   // The operands of an idle multiplier hold, so that nothing toggles. The
   // comparison is exact so that operands never loaded since reset count as held.
+  // The operand registers have no reset and still take the load of a hard or
+  // channel reset cycle, so the check starts only from a cycle out of reset.
   logic                      idle;
   logic                      changed;
   logic [    RS_SCALE_W-1:0] multiplier_q;
@@ -89,7 +92,8 @@ module mbp_dfe_resamp_chk
   assign changed = (multiplier !== multiplier_q) || (operands !== operands_q);
 
   operands_hold_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i) idle |=> !changed)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+      rst_ni && !clear_i && idle |=> !changed)
   else mbp_tb_pkg::note_error($sformatf("%m: multiplier operands changed while idle"));
 
   disabled_makes_nothing :

@@ -120,9 +120,10 @@ module mbp_dma_chk
   // ==========================================================================
   // Handshakes
   // ==========================================================================
+  // A request waiting in a hard reset cycle is dropped
   ar_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      arvalid && !arready |=> arvalid && $stable(
+      rst_ni && arvalid && !arready |=> arvalid && $stable(
       {araddr, arlen}
   ))
   else
@@ -131,7 +132,7 @@ module mbp_dma_chk
 
   aw_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      awvalid && !awready |=> awvalid && $stable(
+      rst_ni && awvalid && !awready |=> awvalid && $stable(
       {awaddr, awlen}
   ))
   else
@@ -139,7 +140,8 @@ module mbp_dma_chk
         $sformatf("%m: AW valid or payload changed while waiting at cycle end %0t", $time));
 
   w_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rst_ni && wvalid && !wready |=> wvalid && $stable(
       {wdata, wstrb, wlast}
   ))
   else
@@ -211,7 +213,7 @@ module mbp_dma_chk
                            ));
 
   quiet_when_idle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $fell(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) && $fell(
       busy
   ) |-> outstanding == '0 && write_bursts_owed_q == '0 && !arvalid && !awvalid && !wvalid)
   else

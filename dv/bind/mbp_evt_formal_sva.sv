@@ -52,8 +52,10 @@ module mbp_evt_formal_sva
     assign far_ahead = !lead[INDEX_MSB] && (lead > sample_index_t'(guard_i));
     assign hold      = armed_i[t] && running_q[trig_channel_i[t]] && !far_ahead;
 
+    // A hold seen in a hard reset cycle is dropped with the trigger table
     guard_holds_interrupt :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) hold |-> ##GUARD_DELAY !irq_allow_i)
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        rst_ni && hold |-> ##GUARD_DELAY !irq_allow_i)
     else $error("evt: interrupt allowed although trigger %0d lies within the guard", t);
   end
 

@@ -112,15 +112,18 @@ module mbp_mem_chk
   // ==========================================================================
   // Read return
   // ==========================================================================
+  // A read step in a hard reset cycle makes no access and returns nothing
   read_return :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      req_i && !write_i |=> rvalid_o && rcount_o == $past(
+      rst_ni && req_i && !write_i |=> rvalid_o && rcount_o == $past(
       count_i
   ))
   else mbp_tb_pkg::note_error($sformatf("%m: read step did not return"));
 
   no_stray_return :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid_o |-> $past(req_i && !write_i))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rvalid_o |-> $past(
+      rst_ni && req_i && !write_i
+  ))
   else mbp_tb_pkg::note_error($sformatf("%m: read data without a read step"));
 
 endmodule

@@ -19,12 +19,14 @@ module mbp_tb_handshake_checker #(
   // ==========================================================================
   // Handshake
   // ==========================================================================
+  // A transfer waiting in a reset cycle is dropped, even for one cycle
   valid_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && !ready_i |=> valid_i)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rst_ni && valid_i && !ready_i |=> valid_i)
   else mbp_tb_pkg::note_error($sformatf("%m: %s valid dropped before ready", NAME));
 
   payload_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i && !ready_i |=> $stable(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni && valid_i && !ready_i |=> $stable(
       payload_i
   ))
   else mbp_tb_pkg::note_error($sformatf("%m: %s payload changed while waiting", NAME));
