@@ -246,7 +246,8 @@ The pipeline model leaves out:
 
 * refused steps and the faults they raise, which the message model covers
 * two steps entering one bank in one cycle, which the Interface
-  Specification settles in section Sample memory and crossbar, Ownership
+  Specification settles in section Sample memory and crossbar, Crossbar
+  details
 * the DMA's descriptors and the clusters' fault handling
 * the core reset, the front end and bank contents
 
