@@ -291,7 +291,11 @@ The crossbar registers the port requests, checks ownership in the bank
 cycle, drives the sub-blocks, and registers the return data through a
 multiplexer whose select is the requesting port captured at acceptance.
 That tag is what lets a hand-over take two cycles while the old owner's data
-drains. Each bank also keeps a 2-bit register, set when a stream opens, with
+drains. The bank grant is decided a cycle ahead from the ownership table's
+next state, which is the owner in effect in the entry cycle, so among the
+ports entering a bank only those of that owner compete, lowest first. The
+old owner's last steps then meet the new owner's first steps without taking
+the bank from them. Each bank also keeps a 2-bit register, set when a stream opens, with
 the number of elements per step that its stride places in distinct
 sub-blocks. A step that carries more is refused in the bank cycle like a step
 on a bank its owner does not hold. The stride and the step's count are both
@@ -306,8 +310,11 @@ DMA and host slave
 ==================
 
 The DMA keeps up to eight bursts in flight with a descriptor prefetch, moves
-one bank row per beat through the DMA port, and watches the ownership of its
-current bank so that a bank taken back mid-list faults at once. The host
+one bank row per beat through the DMA port, and watches the ownership of the
+banks of its descriptors so that a bank taken back mid-list faults at once.
+A descriptor starts at the registered address handshake of its first burst,
+and it opens only on an idle address channel, so that the first request
+follows its planning by a fixed 2 cycles. The host
 slave serves one read and one write at a time, reaches the TCMs while the
 core is in reset and the registers through the register bus, and holds the
 mailbox page.
