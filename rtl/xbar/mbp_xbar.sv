@@ -221,17 +221,21 @@ module mbp_xbar
       open_allow    = '0;
       desc          = '0;
       wdata         = '0;
+      // Only the request carries the hard reset gate. Every other field
+      // takes the ungated grant, because its users act only on a request or
+      // are in reset themselves, and rst_ni then stays off the carry chains
+      // of the bank counters and address generators.
       for (int i = 0; i < NUM_PORTS; i++) begin
         bank_req[b]   = bank_req[b] | (grant[b][i] & holds[b][i] & fits[b][i]);
-        bank_write[b] = bank_write[b] | (grant[b][i] & in_write_q[i]);
-        bank_count[b] = bank_count[b] | ({3{grant[b][i]}} & in_count_q[i]);
-        open          = open | (grant[b][i] & in_open_q[i]);
-        open_allow    = open_allow | ({$bits(allow_e) {grant[b][i]}} & in_allow_q[i]);
-        // The descriptor select has a grant copy of its own, without the hard
-        // reset gate, so that it reaches only the descriptor bits. The copy
-        // carries keep because synthesis otherwise joins equal registers.
+        bank_write[b] = bank_write[b] | (grant_q[b][i] & in_write_q[i]);
+        bank_count[b] = bank_count[b] | ({3{grant_q[b][i]}} & in_count_q[i]);
+        open          = open | (grant_q[b][i] & in_open_q[i]);
+        open_allow    = open_allow | ({$bits(allow_e) {grant_q[b][i]}} & in_allow_q[i]);
+        // The descriptor select has a grant copy of its own, so that it
+        // reaches only the descriptor bits. The copy carries keep because
+        // synthesis otherwise joins equal registers.
         desc          = desc | ({$bits(stream_desc_t) {desc_grant_q[b][i]}} & in_desc_q[i]);
-        wdata         = wdata | ({$bits(row_t) {grant[b][i]}} & in_wdata_q[i]);
+        wdata         = wdata | ({$bits(row_t) {grant_q[b][i]}} & in_wdata_q[i]);
       end
     end
 
