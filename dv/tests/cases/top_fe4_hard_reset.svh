@@ -20,10 +20,10 @@ event                        restart_logs;
 
 if (HAS_DFE) begin : g_front_end
   assign store_step = {
-    dut.g_dfe.u_dfe.u_chan3.port.req,
-    dut.g_dfe.u_dfe.u_chan2.port.req,
-    dut.g_dfe.u_dfe.u_chan1.port.req,
-    dut.g_dfe.u_dfe.u_chan0.port.req
+    dut.g_dfe.u_dfe.u_chan3.present,
+    dut.g_dfe.u_dfe.u_chan2.present,
+    dut.g_dfe.u_dfe.u_chan1.present,
+    dut.g_dfe.u_dfe.u_chan0.present
   };
 
   always @(restart_logs) begin
