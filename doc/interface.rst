@@ -2173,10 +2173,9 @@ command or register access.
   which the cluster presented a read step, so in F+4 at the latest. Until
   then ``VSEQ_STATUS.FAULT`` reads 1, pushes are dropped and refusals of
   earlier steps raise no new fault. A CLEAR written in F has no effect.
-* A DMA descriptor counts as incomplete from its first burst until it
-  completes, so a SAVE whose rows have all been read is still incomplete
-  until its last write response. This is stricter than the ownership model
-  needs, and it raises a BANK fault in more cases.
+* A SAVE descriptor whose rows have all been read stays incomplete until
+  its last write response. This is stricter than the ownership model needs,
+  and it raises a BANK fault in more cases.
 
 Bank counters
 -------------
@@ -2237,10 +2236,9 @@ the list. The DMA issues nothing new, waits for all outstanding responses,
 records the descriptor address in ``DMA_ERR_DESC`` and the cause, and sets
 DMA_ERROR. A read beat with an error response, and every read beat that
 arrives after a fault, is not written to the bank. W beats first presented
-from the second cycle after the fault's cycle have all strobes low. An
-abort stops issuing in the
-same way and ends with cause ABORT. The first cause is kept when several
-occur.
+from the second cycle after the fault's cycle have all strobes low. An abort
+stops issuing in the same way and ends with cause ABORT. The first cause is
+kept when several occur.
 
 Timing and status details
 -------------------------
@@ -2282,15 +2280,15 @@ not its timing.
   owner in effect of such a descriptor's bank stops being DMA, so at most 2
   steps are refused. ``DMA_ERR_DESC`` then holds the oldest incomplete
   descriptor on that bank. A descriptor whose completion comes in the cycle
-  in which the change takes effect, or earlier, is not faulted by it, and
-  for this rule a SAVE completes in the cycle after its last B response.
+  in which the change takes effect, or earlier, is not faulted by it.
 * A request cannot be withdrawn once presented. When the bank of a
   descriptor whose first request is presented but not accepted is taken,
   the DMA faults at that change with cause BANK as above. The request still
   waits for its handshake, and its burst then moves no data, because its W
   beats have all strobes low and its read beats are not written.
 * A LOAD descriptor completes 2 cycles after its last write step is
-  presented, and a SAVE descriptor at the B response of its last burst. No
+  presented, and a SAVE descriptor at the B response of its last burst. For
+  the bank rules above a SAVE completes in the cycle after that response. No
   descriptor completes after a stop.
 * A read data error or a write response error counts from the cycle after
   its beat or response, which is its cycle in these rules. When several
@@ -2315,13 +2313,12 @@ not its timing.
 * After an ABORT write the DMA presents no new AR or AW request from the
   second cycle on. A request that is already valid waits for its handshake.
 * An ABORT written in cycle m cuts the transfers at cycle c = m-1. The read
-  beats taken before c are written to their banks and the
-  later ones are not. W beats first presented up to m+1 carry their rows
-  with all strobes set, and those first presented from m+2 on have all
-  strobes low. A LOAD descriptor has completed at the abort when its last
-  beat was taken before c-2, and a SAVE descriptor when its last B response
-  came before m. A fault in the cycle of the ABORT write is recorded with
-  its own cause.
+  beats taken before c are written to their banks and the later ones are
+  not. W beats first presented up to m+1 carry their rows with all strobes
+  set, and those first presented from m+2 on have all strobes low. A LOAD
+  descriptor has completed at the abort when its last beat was taken before
+  c-2, and a SAVE descriptor when its last B response came before m. A fault
+  in the cycle of the ABORT write is recorded with its own cause.
 
 Host interface
 ==============
@@ -2663,9 +2660,9 @@ resampler registers other than ``DFE_RS_STEP`` should be written while the
 channel is in reset. ``DFE_COUNT`` reads the index of the next output that
 has not started, which with the resampler off is the next output that the
 filter completes. An output that starts in the cycle of the read has not
-started. A channel entering reset keeps that index, so the outputs
-that the reset drops keep theirs and the next run continues after them
-unless ``DFE_COUNT`` is written.
+started. A channel entering reset keeps that index, so the outputs that the
+reset drops keep theirs and the next run continues after them unless
+``DFE_COUNT`` is written.
 
 A write to ``DFE_GROUP_CTRL`` in cycle m acts on every channel that its
 CHANNELS field selects as a write of the same ENABLE and RESET bits to that

@@ -256,7 +256,8 @@ Decisions for the specification
 
 The protocol rules leave the points below open, and the models assume them.
 OM-5 and OM-8 restate rules that the Interface Specification already has,
-OM-6 differs from it as its row says, and the others must be added to it.
+OM-6 and OM-7 differ from it as their rows say, and the others must be added
+to it.
 
 .. list-table::
    :header-rows: 1
