@@ -1421,6 +1421,65 @@ module tb_mbp_dma;
       u_bank.set_owner(4, OWNER_DMA);
       @(posedge clk);
     end
+
+    // Bank of D1 claimed around the completion of D0
+    for (int pass = 0; pass < 2; pass++) begin
+      int unsigned outcomes[2] = '{0, 0};
+      for (int delay = 0; delay <= 12; delay++) begin
+        string what = $sformatf("start claim pass %0d delay %0d", pass, delay);
+        longint unsigned effect_cycle;
+        longint unsigned own_by;
+        bit completed;
+        fill_memories();
+        reset_counts();
+        u_mem.set_backpressure(0, 0, 0, 0, 0);
+        u_bank.set_owner(1, OWNER_NONE);
+        list.delete();
+        list.push_back(make_desc(desc_addr(0), pass[0], 0, 'h600, 1, data_addr('h600)));
+        list.push_back(make_desc(desc_addr(1), !pass[0], 1, 'h600, 1, data_addr('h700)));
+        write_list();
+        watch_list();
+        start_list();
+        wait (fetched >= 2);
+        if (pass == 0) u_mem.set_backpressure(0, 0, 0, 0, 100);
+        else u_mem.set_backpressure(0, 0, 0, 100, 0);
+        repeat (40) @(posedge clk);
+        if (write_step_cycle != 0 || b_cycle != 0) note_error($sformatf("%s: D0 was not held", what));
+        @(posedge clk);
+        fork
+          begin
+            repeat (delay) @(posedge clk);
+            effect_cycle = cycle + 3;
+            u_bank.command(1, OWNER_DMA);
+          end
+          begin
+            repeat (6) @(posedge clk);
+            u_mem.set_backpressure(0, 0, 0, 0, 0);
+          end
+        join
+        wait_idle(what);
+
+        // Owned in the cycle after D0 completes
+        own_by = (pass == 0) ? write_step_cycle + 3 : b_cycle + 2;
+        completed = effect_cycle <= own_by;
+        outcomes[completed]++;
+        apply_rows(list[0], 1);
+        if (completed) apply_rows(list[1], 1);
+        check_banks(what);
+        check_system(what, none);
+        if (completed) check_status(what, 1'b1, DMA_CAUSE_NONE, 2, '0, 0);
+        else check_status(what, 1'b0, DMA_CAUSE_BANK, 1, list[1].addr, 0);
+        if (start_cycle.size() != 1 + completed) begin
+          note_error($sformatf("%s: %0d descriptors started, expected %0d", what,
+                               start_cycle.size(), 1 + completed));
+        end
+        u_bank.set_owner(1, OWNER_DMA);
+        @(posedge clk);
+      end
+      if (outcomes[0] == 0 || outcomes[1] == 0) begin
+        note_error($sformatf("start claim pass %0d: the sweep did not reach both outcomes", pass));
+      end
+    end
     watch_starts = 1'b0;
   endtask
 
