@@ -1538,6 +1538,104 @@ The synthesized netlist of the default build ran ``top_demap_arith`` and
 pass, with the memory images equal to the model's, every LLR equal to the
 exhaustive search and every output known after reset.
 
+Sign-Off at 368.64 MHz
+======================
+
+The constraints set the clock period to 2712.67 ps, 368.64 MHz rounded
+down to 10 fs. They apply no clock uncertainty, jitter or derate, so every
+slack below is taken against the bare period. The crossbar's grant, the
+DMA's descriptor start and completions, the controller's WFI resume and
+the filter's rounding were changed after the demapper, and the units that
+hold them were synthesized and laid out again at that period.
+
+The table below gives ``make synth`` on the two commits that were run.
+Commit ``5c18572`` holds the final RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - ``d08825d``
+     - ``5c18572``
+   * - Cells and registers, default build
+     - not recorded
+     - 464,451 and 67,406
+   * - Worst slack, default build, failing endpoints
+     - +17.8 ps, 0
+     - -132.0 ps (crossbar grant), 776
+   * - Worst slack, minimal build, failing endpoints
+     - +52.8 ps, 0 (run on ``1d81c51``, same minimal RTL)
+     - not run
+
+Every failing path of ``5c18572`` starts at the fill count of channel 0's
+output FIFO and runs through the yields of the channels that share a bank,
+on nets of 49 to 101 loads without a buffer tree, to the crossbar's grant
+registers or to channel 2's output FIFO. The front end is unchanged between
+the two commits. The miss is listed in the known issues.
+
+The units that the changes touch were laid out by ``make pnr`` and checked
+by ``make lec``, as the table below gives. The RTL of each unit is that of
+``5c18572``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 14 14 14 14 14
+
+   * - Unit
+     - Instances
+     - Setup (WC)
+     - Hold
+     - Router DRC, unrouted
+     - Slew, cap, fan-out
+     - Equivalence
+   * - ``mbp_xbar``
+     - 54,970
+     - +74.96 ps
+     - +6.04 ps
+     - 0, 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_dma``
+     - 26,568
+     - +316.37 ps
+     - +14.69 ps
+     - 0, 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_ctl``
+     - 26,973
+     - +74.63 ps
+     - +29.91 ps
+     - 0, 0
+     - 0
+     - pass (exit 0)
+   * - ``mbp_dfe_chan``
+     - 45,426
+     - +7.00 ps
+     - +13.14 ps
+     - 0, 0
+     - 0
+     - pass (exit 0)
+
+The whole default build was laid out twice by ``make pnr PNR_UNIT=mbp_top``.
+On ``d08825d`` it routed with no DRC violation and hold +23.32 ps, but
+missed setup by 44.66 ps on 48 endpoints (total -1,187 ps), all on paths
+from ``rst_ni`` through the crossbar's gated grant into the carry chains of
+the bank counters and the address generators. In ``5c18572`` only the bank
+request keeps the hard reset gate, and the second layout passes every check
+of ``make pnr``: 527,235 instances and 152 macros, setup +189.64 ps at the
+slow corner, hold +18.41 ps at the fast corner, no pin over the slew,
+capacitance or fan-out limit, no router DRC violation and no unrouted net.
+``make lec PNR_UNIT=mbp_top LEC_WALL=5400`` ran twice on this layout and
+ended both times without an answer (exit 2) after about 41 minutes, so
+the whole-block layout of the final RTL is not proved equal to its RTL.
+It is listed in the known issues.
+
+``make gls`` ran the 13 tests of ``dv/tests/gls_list.txt`` on the
+synthesized netlist of ``5c18572``, and all pass with every output known
+after reset.
+
 Misses
 ======
 
