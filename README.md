@@ -247,10 +247,10 @@ also holds its constraints and layout settings.
 | Layout with the demapper (later work) | `mbp_mac_cluster`, `mbp_cmac`, `mbp_ctl` and `mbp_alu_cluster` routed with no violation and positive setup and hold at both corners (worst setup +95.5 ps, `mbp_cmac`), each proved equal to its RTL | `make pnr`, `make lec` on commit 29dc82f |
 | Layout of the whole block with the demapper (later work) | 528,344 instances routed with no DRC, slew, capacitance or fan-out violation, setup +11.2 ps, hold +21.7 ps. Proved equal to its RTL (exit 0) | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` on commit 29dc82f |
 | Tests with the DMA, crossbar and WFI mends | 342 runs pass (177 of them from random registers), none fail, and the model's 193 self-tests pass | `make test`, run of `.ci/run` on a clean clone of commit d047320 |
-| Mutants with those mends | CI_MUTANTS | `make mutants`, same run |
-| Coverage with those mends | CI_COVERAGE | `make coverage`, same run |
-| Formal proofs with those mends | CI_FORMAL | `make formal`, same run |
-| Full CI run with those mends | CI_TIME | `.ci/run`, same run |
+| Mutants with those mends | 75 rows: 64 killed, 10 proved equivalent, 1 waived (M050, as before) | `make mutants`, same run |
+| Coverage with those mends | 99.7% of lines, 99.3% of branches (target 90%), 123 of 123 cover points hit | `make coverage`, same run |
+| Formal proofs with those mends | all 8 tasks pass, unbounded, with the crossbar grant rule among the proved properties | `make formal`, same run |
+| Full CI run with those mends | 50.0 minutes with every stage passed, the coverage stage being the longest, while layouts, equivalence checks and gate-level runs ran beside it on the 8-core machine. This is above the half-hour aim | `.ci/run`, same run |
 | Synthesis at 368.64 MHz (2712.67 ps, no uncertainty or derate) | missed on commit 5c18572, the final RTL: default build -132.0 ps with 776 failing endpoints, on front-end yield paths into the crossbar grant (listed in the known issues). Best figures of the two runs: default build +17.8 ps on d08825d, minimal build +52.8 ps on 1d81c51. The minimal build was not run on 5c18572 | `make synth`, `make synth SYNTH_BUILD=min` |
 | Unit layouts at 368.64 MHz | `mbp_xbar`, `mbp_dma`, `mbp_ctl` and `mbp_dfe_chan` routed with no violation and positive setup and hold at both corners (worst setup +7.00 ps, `mbp_dfe_chan`, worst hold +6.04 ps, `mbp_xbar`), each proved equal to its RTL. Figures of each unit in doc/implementation.rst | `make pnr`, `make lec` on the RTL of commit 5c18572 |
 | Layout of the whole block at 368.64 MHz | 527,235 instances routed with no DRC, slew, capacitance or fan-out violation, setup +189.64 ps, hold +18.41 ps on commit 5c18572. Its equivalence check ended without an answer (exit 2) in both runs, after about 41 minutes each, so it is not proved (listed in the known issues) | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` |
