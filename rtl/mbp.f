@@ -63,6 +63,7 @@ rtl/dma/mbp_dma_rd.sv
 rtl/dma/mbp_dma_regs.sv
 rtl/dma/mbp_dma_wr.sv
 rtl/dfe/mbp_dfe.sv
+rtl/dfe/mbp_dfe_out_fifo.sv
 rtl/dfe/mbp_dfe_chan.sv
 rtl/dfe/mbp_dfe_fir.sv
 rtl/dfe/mbp_dfe_resamp.sv

@@ -73,19 +73,26 @@ module mbp_dfe
   // A request that loses to a lower-numbered channel on the same bank stays
   // in its output FIFO. A lower request on that bank that itself yields does
   // so to a channel that also blocks this one, so the requests are compared
-  // directly and no grant ripples from channel to channel.
-  logic [NUM_CHANNELS-1:0]             request;
-  logic [NUM_CHANNELS-1:0][BANK_W-1:0] request_bank;
-  logic [NUM_CHANNELS-1:0]             yield;
+  // directly and no grant ripples from channel to channel. Channels on one
+  // bank see the same ownership, so a channel compares the banks of the
+  // lower channels' outputs, and the ownership check of its own request
+  // stands in for theirs.
+  // Read by the bound checkers only
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_CHANNELS-1:0]                request;
+  logic [NUM_CHANNELS-1:0][   BANK_W-1:0] request_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NUM_CHANNELS-1:0][NUM_BANKS-1:0] candidate_bank;
+  logic [NUM_CHANNELS-1:0][NUM_BANKS-1:0] ahead_bank;
+  logic [NUM_CHANNELS-1:0]                yield;
 
   always_comb begin
-    yield = '0;
-    for (int c = 1; c < NUM_CHANNELS; c++) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ahead_bank[c] = '0;
       for (int ahead = 0; ahead < c; ahead++) begin
-        if (request[ahead] && (request_bank[ahead] == request_bank[c])) begin
-          yield[c] = 1'b1;
-        end
+        ahead_bank[c] = ahead_bank[c] | candidate_bank[ahead];
       end
+      yield[c] = |(ahead_bank[c] & candidate_bank[c]);
     end
   end
 
@@ -108,6 +115,7 @@ module mbp_dfe
       .port          (port0),
       .request_o     (request[0]),
       .request_bank_o(request_bank[0]),
+      .candidate_bank_o(candidate_bank[0]),
       .yield_i       (yield[0]),
       .stored_o      (evt.stored[0]),
       .stored_index_o(evt.index[0]),
@@ -136,6 +144,7 @@ module mbp_dfe
       .port          (port1),
       .request_o     (request[1]),
       .request_bank_o(request_bank[1]),
+      .candidate_bank_o(candidate_bank[1]),
       .yield_i       (yield[1]),
       .stored_o      (evt.stored[1]),
       .stored_index_o(evt.index[1]),
@@ -164,6 +173,7 @@ module mbp_dfe
       .port          (port2),
       .request_o     (request[2]),
       .request_bank_o(request_bank[2]),
+      .candidate_bank_o(candidate_bank[2]),
       .yield_i       (yield[2]),
       .stored_o      (evt.stored[2]),
       .stored_index_o(evt.index[2]),
@@ -192,6 +202,7 @@ module mbp_dfe
       .port          (port3),
       .request_o     (request[3]),
       .request_bank_o(request_bank[3]),
+      .candidate_bank_o(candidate_bank[3]),
       .yield_i       (yield[3]),
       .stored_o      (evt.stored[3]),
       .stored_index_o(evt.index[3]),

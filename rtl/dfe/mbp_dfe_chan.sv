@@ -26,10 +26,13 @@ module mbp_dfe_chan
     mbp_own_if.user  own,
     mbp_bank_if.port port,
 
-    // Store order on a shared bank
-    output logic              request_o,
-    output logic [BANK_W-1:0] request_bank_o,
-    input  logic              yield_i,
+    // Store order on a shared bank: the candidate bank is one-hot, zero
+    // without an output, and yield_i is set when a lower channel has an
+    // output for the same bank
+    output logic                 request_o,
+    output logic [   BANK_W-1:0] request_bank_o,
+    output logic [NUM_BANKS-1:0] candidate_bank_o,
+    input  logic                 yield_i,
 
     // Trigger unit
     output logic   stored_o,
@@ -240,42 +243,59 @@ module mbp_dfe_chan
 
   // A step is presented only when FE holds the bank in the entry cycle, which
   // is the next one, so a change in flight is taken into account. A channel
-  // yields to any lower-numbered one that asks for the same bank.
-  logic     out_push;
-  logic     out_pop;
-  logic     out_empty;
-  logic     out_full;
-  dfe_out_t out_head;
-  dfe_out_t candidate;
-  logic     candidate_valid;
-  logic     fe_holds;
-  logic     request;
-  logic     present;
-  logic     out_lost;
+  // yields to any lower-numbered one that asks for the same bank. The banks
+  // are compared one-hot, from the head bank that the output FIFO keeps in
+  // flops and from the bank of the arriving output, so the decision waits
+  // neither for the candidate's fields nor for the ownership of one bank.
+  logic                 out_write;
+  logic                 out_push;
+  logic                 out_pop;
+  logic                 out_empty;
+  logic                 out_full;
+  dfe_out_t             out_head;
+  logic [NUM_BANKS-1:0] out_head_bank;
+  logic [NUM_BANKS-1:0] arrival_bank;
+  logic [NUM_BANKS-1:0] fe_banks;
+  logic [NUM_BANKS-1:0] candidate_bank;
+  dfe_out_t             candidate;
+  logic                 candidate_valid;
+  logic                 fe_holds;
+  logic                 request;
+  logic                 present;
+  logic                 out_lost;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      arrival_bank[b] = arrival.bank == BANK_W'(b);
+      fe_banks[b]     = own.pending[b] ? (own.pending_owner == OWNER_FE)
+                                       : (own.owner[b] == OWNER_FE);
+    end
+  end
 
   // Nothing leaves the channel from the first cycle of a reset, although the
   // FIFOs and the filter are only emptied at its end
-  assign out_lost = !clear && arrive && out_full;
-  assign candidate = out_empty ? arrival : out_head;
+  assign out_lost        = !clear && arrive && out_full;
+  assign candidate       = out_empty ? arrival : out_head;
+  assign candidate_bank  = out_empty ? arrival_bank : out_head_bank;
   assign candidate_valid = !clear && (!out_empty || arrive);
-  assign fe_holds        = own.pending[candidate.bank] ? (own.pending_owner == OWNER_FE)
-                                                       : (own.owner[candidate.bank] == OWNER_FE);
-  assign request = candidate_valid && fe_holds;
-  assign present = request && !yield_i;
-  assign out_pop = present && !out_empty;
-  assign out_push = !clear && arrive && !out_full && !(present && out_empty);
+  assign fe_holds        = |(candidate_bank & fe_banks);
+  assign request         = candidate_valid && fe_holds;
+  assign present         = request && !yield_i;
+  assign out_pop         = present && !out_empty;
+  assign out_write       = arrive;
+  assign out_push        = !clear && arrive && !out_full && !(present && out_empty);
 
-  mbp_dma_fifo #(
-      .WIDTH($bits(dfe_out_t)),
-      .DEPTH(OUT_DEPTH)
-  ) u_out_fifo (
+  mbp_dfe_out_fifo u_out_fifo (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear),
+      .write_i(out_write),
       .push_i (out_push),
       .data_i (arrival),
+      .bank_i (arrival_bank),
       .pop_i  (out_pop),
       .data_o (out_head),
+      .bank_o (out_head_bank),
       .empty_o(out_empty),
       .full_o (out_full)
   );
@@ -294,8 +314,9 @@ module mbp_dfe_chan
     port.wdata[0]    = candidate.data;
   end
 
-  assign request_o      = request;
-  assign request_bank_o = candidate.bank;
+  assign request_o        = request;
+  assign request_bank_o   = candidate.bank;
+  assign candidate_bank_o = candidate_valid ? candidate_bank : '0;
 
   // ==========================================================================
   // Trigger reports

@@ -6,6 +6,7 @@ rtl/if/mbp_own_if.sv
 rtl/dma/mbp_dma_fifo.sv
 rtl/dfe/mbp_dfe_fir.sv
 rtl/dfe/mbp_dfe_resamp.sv
+rtl/dfe/mbp_dfe_out_fifo.sv
 rtl/dfe/mbp_dfe_chan.sv
 dv/tb/mbp_tb_pkg.sv
 dv/bind/mbp_dfe_chk.sv
