@@ -53,10 +53,6 @@ module mbp_xbar_regs
   owner_e                                     cmd_result;
   logic                                       new_valid;
   logic    [  NUM_BANKS-1:0][OWNER_CODES-1:0] held_q;
-  logic    [OWNER_CODES-1:0]                  held;
-  logic                                       owned;
-  logic                                       named_held;
-  logic                                       new_held;
 
   assign cmd_op     = own_op_e'(regbus.wdata[OWN_CMD_OP_LSB+:2]);
   assign cmd_bank   = regbus.wdata[OWN_CMD_BANK_LSB+:BANK_W];
@@ -65,23 +61,47 @@ module mbp_xbar_regs
   assign cmd_write  = regbus.req && regbus.we && sel_cmd;
   assign new_valid  = (cmd_new != OWNER_NONE) && (cmd_new <= OWNER_FE);
 
-  assign held       = held_q[cmd_bank];
-  assign owned      = !held[OWNER_NONE];
-  assign named_held = (cmd_named != OWNER_NONE) && held[cmd_named];
-  assign new_held   = held[cmd_new];
+  // Every bank forms its verdict from its one-hot owner bits, and the
+  // command's bank picks one last, so the check stays short behind the
+  // register decoder's write data select.
+  logic [  NUM_BANKS-1:0] bank_sel;
+  logic [OWNER_CODES-1:0] named_sel;
+  logic [OWNER_CODES-1:0] new_sel;
+  logic [  NUM_BANKS-1:0] bank_reject;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      bank_sel[b] = cmd_bank == BANK_W'(b);
+    end
+    for (int code = 0; code < OWNER_CODES; code++) begin
+      named_sel[code] = cmd_named == owner_e'(code);
+      new_sel[code]   = cmd_new == owner_e'(code);
+    end
+  end
 
   // NONE holds no bank, so a RELEASE or TRANSFER naming it is rejected
   always_comb begin
-    unique case (cmd_op)
-      OWN_CLAIM: cmd_reject = owned || !new_valid;
-      OWN_RELEASE: cmd_reject = !named_held;
-      OWN_TRANSFER: cmd_reject = !named_held || !new_valid || new_held;
-      default: cmd_reject = 1'b1;
-    endcase
-    if (pending_o[cmd_bank]) begin
-      cmd_reject = 1'b1;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      logic owned;
+      logic named_held;
+      logic new_held;
+
+      owned      = !held_q[b][OWNER_NONE];
+      named_held = (cmd_named != OWNER_NONE) && |(held_q[b] & named_sel);
+      new_held   = |(held_q[b] & new_sel);
+      unique case (cmd_op)
+        OWN_CLAIM: bank_reject[b] = owned || !new_valid;
+        OWN_RELEASE: bank_reject[b] = !named_held;
+        OWN_TRANSFER: bank_reject[b] = !named_held || !new_valid || new_held;
+        default: bank_reject[b] = 1'b1;
+      endcase
+      if (pending_o[b]) begin
+        bank_reject[b] = 1'b1;
+      end
     end
   end
+
+  assign cmd_reject = |(bank_reject & bank_sel);
 
   assign cmd_accept = cmd_write && !cmd_reject;
   assign cmd_result = (cmd_op == OWN_RELEASE) ? OWNER_NONE : cmd_new;
