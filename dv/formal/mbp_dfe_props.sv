@@ -68,6 +68,9 @@ module mbp_dfe_props
     input logic   [                 2:0] out_read_i,
     input logic   [                 2:0] out_write_i,
     input logic   [$bits(dfe_out_t)-1:0] out_entries_i   [OUT_DEPTH],
+    input logic                          out_empty_i,
+    input logic                          out_full_i,
+    input logic   [       NUM_BANKS-1:0] out_head_bank_i,
     input logic                          out_lost_i,
     input index_t                        out_lost_index_i
 );
@@ -329,6 +332,8 @@ module mbp_dfe_props
       lemma_out_level :
       assert ((out_level_i == u_ref.out_level_q) && (out_level_i <= 4'(OUT_DEPTH)));
       lemma_out_write : assert (out_write_i == 3'(out_read_i + out_level_i[2:0]));
+      lemma_out_empty : assert (out_empty_i == (out_level_i == '0));
+      lemma_out_full : assert (out_full_i == (out_level_i == 4'(OUT_DEPTH)));
       lemma_out_lost : assert (out_lost_i == u_ref.out_lost_q);
 
       // Watched output
@@ -389,6 +394,24 @@ module mbp_dfe_props
       if (!init_q) begin
         lemma_pipe_spacing : assert (!(u_ref.pipe_q[i] && |u_ref.pipe_q[i+1+:SPAN]));
       end
+    end
+  end
+
+  // The output FIFO keeps the bank of its oldest entry one-hot in flops
+  dfe_out_t                 out_head;
+  logic     [NUM_BANKS-1:0] out_head_bank;
+
+  assign out_head = dfe_out_t'(out_entries_i[out_read_i]);
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      out_head_bank[b] = out_head.bank == BANK_W'(b);
+    end
+  end
+
+  always_comb begin
+    if (!init_q && (out_level_i != '0)) begin
+      lemma_out_head_bank : assert (out_head_bank_i == out_head_bank);
     end
   end
 

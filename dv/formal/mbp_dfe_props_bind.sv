@@ -51,6 +51,9 @@ bind mbp_dfe_formal_top.u_dfe.u_chan0 mbp_dfe_props #(
     .out_read_i      (u_out_fifo.read_ptr_q),
     .out_write_i     (u_out_fifo.write_ptr_q),
     .out_entries_i   (u_out_fifo.entries_q),
+    .out_empty_i     (u_out_fifo.empty_q),
+    .out_full_i      (u_out_fifo.full_q),
+    .out_head_bank_i (u_out_fifo.head_bank_q),
     .out_lost_i      (out_lost_q),
     .out_lost_index_i(out_lost_index_q)
 );
@@ -103,6 +106,9 @@ bind mbp_dfe_formal_top.u_dfe.u_chan1 mbp_dfe_props #(
     .out_read_i      (u_out_fifo.read_ptr_q),
     .out_write_i     (u_out_fifo.write_ptr_q),
     .out_entries_i   (u_out_fifo.entries_q),
+    .out_empty_i     (u_out_fifo.empty_q),
+    .out_full_i      (u_out_fifo.full_q),
+    .out_head_bank_i (u_out_fifo.head_bank_q),
     .out_lost_i      (out_lost_q),
     .out_lost_index_i(out_lost_index_q)
 );

@@ -216,6 +216,7 @@ module mbp_dfe_chan
   dfe_out_t                arrival;
   logic     [OFFSET_W-1:0] seg_mask;
   logic     [2**SEG_W-1:0] front_low;
+  logic                    arrival_second;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -227,12 +228,13 @@ module mbp_dfe_chan
     end
   end
 
-  assign seg_mask  = OFFSET_W'((1 << cfg_i.seg_log2) - 1);
-  assign front_low = front_q[2**SEG_W-1:0];
+  assign seg_mask       = OFFSET_W'((1 << cfg_i.seg_log2) - 1);
+  assign front_low      = front_q[2**SEG_W-1:0];
+  assign arrival_second = front_low[cfg_i.seg_log2];
 
   always_comb begin
     arrival.index  = front_q;
-    arrival.bank   = front_low[cfg_i.seg_log2] ? cfg_i.second_bank : cfg_i.first_bank;
+    arrival.bank   = arrival_second ? cfg_i.second_bank : cfg_i.first_bank;
     arrival.offset = cfg_i.base + (front_q[OFFSET_W-1:0] & seg_mask);
     arrival.data   = arrive_data;
   end
@@ -243,10 +245,10 @@ module mbp_dfe_chan
 
   // A step is presented only when FE holds the bank in the entry cycle, which
   // is the next one, so a change in flight is taken into account. A channel
-  // yields to any lower-numbered one that asks for the same bank. The banks
-  // are compared one-hot, from the head bank that the output FIFO keeps in
-  // flops and from the bank of the arriving output, so the decision waits
-  // neither for the candidate's fields nor for the ownership of one bank.
+  // yields to any lower-numbered one that asks for the same bank. The store
+  // decision works on one-hot banks, with the head's bank kept in flops by
+  // the output FIFO, so it waits neither for the FIFO level nor for the
+  // candidate's fields.
   logic                 out_write;
   logic                 out_push;
   logic                 out_pop;
@@ -264,13 +266,26 @@ module mbp_dfe_chan
   logic                 present;
   logic                 out_lost;
 
+  // The arriving output's ownership is looked up for both banks of the
+  // buffer and its segment picks one last, because the segment select is
+  // the slowest input
+  logic [NUM_BANKS-1:0] first_bank;
+  logic [NUM_BANKS-1:0] second_bank;
+  logic                 arrival_holds;
+  logic                 head_holds;
+
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      arrival_bank[b] = arrival.bank == BANK_W'(b);
-      fe_banks[b]     = own.pending[b] ? (own.pending_owner == OWNER_FE)
-                                       : (own.owner[b] == OWNER_FE);
+      first_bank[b]  = cfg_i.first_bank == BANK_W'(b);
+      second_bank[b] = cfg_i.second_bank == BANK_W'(b);
+      fe_banks[b]    = own.pending[b] ? (own.pending_owner == OWNER_FE)
+                                      : (own.owner[b] == OWNER_FE);
     end
   end
+
+  assign arrival_bank  = arrival_second ? second_bank : first_bank;
+  assign arrival_holds  = arrival_second ? |(second_bank & fe_banks) : |(first_bank & fe_banks);
+  assign head_holds    = |(out_head_bank & fe_banks);
 
   // Nothing leaves the channel from the first cycle of a reset, although the
   // FIFOs and the filter are only emptied at its end
@@ -278,7 +293,7 @@ module mbp_dfe_chan
   assign candidate       = out_empty ? arrival : out_head;
   assign candidate_bank  = out_empty ? arrival_bank : out_head_bank;
   assign candidate_valid = !clear && (!out_empty || arrive);
-  assign fe_holds        = |(candidate_bank & fe_banks);
+  assign fe_holds        = out_empty ? arrival_holds : head_holds;
   assign request         = candidate_valid && fe_holds;
   assign present         = request && !yield_i;
   assign out_pop         = present && !out_empty;
