@@ -362,11 +362,16 @@ change in flight the owner that the change installs, both from the crossbar.
 The front end has four such channels, ``u_chan0`` to ``u_chan3``, each on a
 crossbar port of its own (FE0 to FE3). Channels that share a bank are kept
 apart by a fixed priority in ``mbp_dfe``. Each channel offers the bank of
-its oldest output, and a channel yields when a lower-numbered channel
-requests the same bank in that cycle. The six 3-bit compares act on the
-requests directly, so no grant ripples from channel to channel, and a
-channel that yields keeps its output in the output FIFO. A checker binds to
-``mbp_dfe`` and asserts one store per bank per cycle, lowest channel first.
+its oldest output as a one-hot vector, and a channel yields when a
+lower-numbered channel offers the same bank in that cycle. Channels on one
+bank see the same owner, so the compare needs no ownership check of the
+lower channels and no grant ripples from channel to channel. A channel that
+yields keeps its output in the output FIFO. The output FIFO keeps its empty
+and full flags and the bank of its oldest output in flops, and an arriving
+output is written into the free entry whether or not it is stored at once,
+so only the FIFO's pointers and flags wait for the store decision. A
+checker binds to ``mbp_dfe`` and asserts one store per bank per cycle,
+lowest channel first.
 
 Fractional resampler
 --------------------

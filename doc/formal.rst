@@ -400,6 +400,8 @@ simulation.
      - Filter busy cycles and outputs in the pipeline
    * - ``u_out_fifo.count_q``, ``read_ptr_q``, ``write_ptr_q``, ``entries_q``
      - Output FIFO level, and the bank, offset and index of each waiting output
+   * - ``u_out_fifo.empty_q``, ``full_q``, ``head_bank_q``
+     - Empty and full flags from the level, and the one-hot bank of the entry at the read pointer while the level is not zero
    * - ``out_lost_q``, ``out_lost_index_q``
      - Lost output report
 

@@ -28,8 +28,8 @@ found by a test, a probe or by reading the design, each with its reason.
      - A ``POST`` period above 4096 is a configuration error of every operation, so it faults a DEMAP too, although DEMAP never dumps. The specification keeps the rule to treat every operation alike
    * - The whole-block layout of the final RTL is not proved equal
      - ``make pnr PNR_UNIT=mbp_top`` on commit ``5c18572`` passes every check at 2712.67 ps (setup +189.64 ps, hold +18.41 ps), but ``make lec PNR_UNIT=mbp_top LEC_WALL=5400`` ended without an answer (exit 2) in both runs, after about 41 minutes each, with no relation found between the registers. The units whose RTL changed (``mbp_xbar``, ``mbp_dma``, ``mbp_ctl``, ``mbp_dfe_chan``) were proved equal alone. The first whole-block layout at this clock, on ``d08825d``, missed setup by 44.66 ps on paths from ``rst_ni`` into the crossbar's counters, which ``5c18572`` mended
-   * - Synthesis misses the clock on the final RTL
-     - ``make synth`` on commit ``5c18572``, the final RTL, misses the clock of 2712.67 ps (368.64 MHz) by 132.0 ps in netlist timing, with 776 failing endpoints (total -59,967 ps). Every failing path starts at the fill count of channel 0's output FIFO and runs through the yields of channels that share a bank to the crossbar's grant registers (16 endpoints, worst -132.0 ps) or to the output FIFO entries of channel 2 (760 endpoints, worst -128.3 ps). This was the second synthesis at the clock. The first, on commit ``d08825d``, met in every unit with worst slack +17.8 ps (default build) and +52.8 ps (minimal build, run on ``1d81c51`` with the same minimal RTL), and is the best figure. The minimal build was not synthesized again on ``5c18572``. The whole default build of ``5c18572`` laid out as one block meets setup at the slow corner by +189.64 ps (``make pnr PNR_UNIT=mbp_top``), The failing paths cross nets of 49 to 101 loads that synthesis leaves without a buffer tree, and the layout buffers every net. The front end's RTL is the same in both runs, and only the crossbar changed between them. Synthesis gives the same netlist for the same inputs, but a change in one unit moves the margins of others by up to about 250 ps. On commit ``1d81c51``, whose front end was that of release 1.0 with the later work, the default build missed by 14.4 ps in the front end's rounding, which ``d08825d`` mended in the RTL. During the BFLY4 closure the controller, the ALU and MAC sequencers and the front end each missed in one run (worst -106.6 ps) on paths through unbuffered enables of 75 to 122 loads, and five changes without effect at the ports closed them (Marbach-BBP Implementation, section Radix-4 Datapath). A maximum fan-out in the constraints made the front end miss by up to 257.6 ps and was not taken. The next change of any unit can bring such a miss back. The layouts, which buffer every net, are the figures that count
+   * - Synthesis margins move between runs
+     - Synthesis gives the same netlist for the same inputs, but a change in one unit moves the margins of others by up to about 250 ps, because synthesis leaves some nets of 49 to 122 loads without a buffer tree. Misses of this kind were mended in the RTL each time they appeared (Marbach-BBP Implementation, sections Radix-4 Datapath and Sign-Off at 368.64 MHz). A maximum fan-out in the constraints made the front end miss by up to 257.6 ps and was not taken. The next change of any unit can bring such a miss back, and ``make synth`` must be run on every change
    * - The release whole-block layout misses the slew check and is not proved equal
      - On the release RTL ``make pnr PNR_UNIT=mbp_top`` routes the whole default build with no DRC violation and positive setup and hold slack at both corners, but leaves 136 pins over the slew limit (worst 449 ps against 320 ps) after two runs, and the equivalence check of its routed netlist had not decided. The release is signed off on the 13 unit layouts, which pass every check and are proved equal to their RTL. ``mbp_top`` itself, 110 cells of glue, lies only in the whole-block layout. On the RTL with BFLY4 the whole block passes every check and is proved equal (row of the whole block with BFLY4), but the release RTL was not laid out again. Hold margins of ``mbp_dma_host`` (+2.0 ps) and ``mbp_dma_mbx`` (+4.7 ps) are thin
    * - Gate-level run without delays or bound checks
