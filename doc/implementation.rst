@@ -1543,46 +1543,69 @@ Sign-Off at 368.64 MHz
 
 The constraints set the clock period to 2712.67 ps, 368.64 MHz rounded
 down to 10 fs. They apply no clock uncertainty, jitter or derate, so every
-slack below is taken against the bare period. The crossbar's grant, the
-DMA's descriptor start and completions, the controller's WFI resume and
-the filter's rounding were changed after the demapper, and the units that
-hold them were synthesized and laid out again at that period.
+slack below is taken against the bare period. The crossbar's grant and
+ownership command check, the DMA's descriptor start and completions, the
+controller's WFI resume, the filter's rounding and the front end's store
+decision were changed after the demapper, and the units that hold them
+were synthesized and laid out again at that period. Commit ``5fff1c3``
+holds the final RTL.
 
-The table below gives ``make synth`` on the two commits that were run.
-Commit ``5c18572`` holds the final RTL.
+The front end's store decision starts at flops. Each channel's output
+FIFO keeps its empty and full flags and the one-hot bank of its oldest
+output in registers of its own, and writes an arriving output into the
+free entry whether or not the output is stored at once, so only its
+pointers and flags wait for the decision. A channel yields on a compare of
+one-hot banks without the ownership of the lower channels, which see the
+same owner on the same bank, and the segment of an arriving output picks
+between the ownership of the buffer's two banks last. The crossbar's
+register page forms the verdict of an ownership command for every bank and
+picks the command's bank last. None of this changes a port or a cycle.
+
+The table below gives ``make synth`` on the commits that were run.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 28 18 18 18 18
 
    * - Figure
      - ``d08825d``
      - ``5c18572``
+     - ``1e62c3d``
+     - ``5fff1c3``
    * - Cells and registers, default build
      - not recorded
      - 464,451 and 67,406
+     - 464,942 and 67,445
+     - 464,312 and 67,445
    * - Worst slack, default build, failing endpoints
      - +17.8 ps, 0
      - -132.0 ps (crossbar grant), 776
+     - +119.2 ps, 0
+     - +116.8 ps, 0
    * - Worst slack, minimal build, failing endpoints
      - +52.8 ps, 0 (run on ``1d81c51``, same minimal RTL)
-     - not run
+     - -12.3 ps (controller trap value), 33 (run on ``1e62c3d``, same minimal RTL)
+     - -12.3 ps, 33
+     - +114.2 ps, 0
 
-Every failing path of ``5c18572`` starts at the fill count of channel 0's
-output FIFO and runs through the yields of the channels that share a bank,
-on nets of 49 to 101 loads without a buffer tree, to the crossbar's grant
-registers or to channel 2's output FIFO. The front end is unchanged between
-the two commits. The miss is listed in the known issues.
+The misses of ``5c18572`` ran from channel 0's output FIFO level through
+the yields of the channels that share a bank into the crossbar's grant and
+channel 2's output FIFO entries, and in the minimal build from the
+controller's register bus request through the crossbar's ownership command
+check into the trap value registers. ``1e62c3d``, ``d130c52`` and
+``5fff1c3`` mend them as described above.
 
 The units that the changes touch were laid out by ``make pnr`` and checked
-by ``make lec``, as the table below gives. The RTL of each unit is that of
-``5c18572``.
+by ``make lec``, as the table below gives. The RTL of ``mbp_dma`` and
+``mbp_ctl`` is unchanged from ``5c18572`` to ``5fff1c3``, so their layouts
+of ``5c18572`` stand.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 12 14 14 14 14 14
+   :widths: 18 12 12 14 14 14 14 14
 
    * - Unit
+     - RTL
      - Instances
      - Setup (WC)
      - Hold
@@ -1590,13 +1613,15 @@ by ``make lec``, as the table below gives. The RTL of each unit is that of
      - Slew, cap, fan-out
      - Equivalence
    * - ``mbp_xbar``
-     - 54,970
-     - +74.96 ps
-     - +6.04 ps
+     - ``5fff1c3``
+     - 54,549
+     - +86.15 ps
+     - +4.06 ps
      - 0, 0
      - 0
      - pass (exit 0)
    * - ``mbp_dma``
+     - ``5c18572``
      - 26,568
      - +316.37 ps
      - +14.69 ps
@@ -1604,6 +1629,7 @@ by ``make lec``, as the table below gives. The RTL of each unit is that of
      - 0
      - pass (exit 0)
    * - ``mbp_ctl``
+     - ``5c18572``
      - 26,973
      - +74.63 ps
      - +29.91 ps
@@ -1611,30 +1637,55 @@ by ``make lec``, as the table below gives. The RTL of each unit is that of
      - 0
      - pass (exit 0)
    * - ``mbp_dfe_chan``
-     - 45,426
-     - +7.00 ps
-     - +13.14 ps
+     - ``5fff1c3``
+     - 45,084
+     - +13.02 ps
+     - +1.82 ps
      - 0, 0
      - 0
      - pass (exit 0)
 
-The whole default build was laid out twice by ``make pnr PNR_UNIT=mbp_top``.
-On ``d08825d`` it routed with no DRC violation and hold +23.32 ps, but
-missed setup by 44.66 ps on 48 endpoints (total -1,187 ps), all on paths
-from ``rst_ni`` through the crossbar's gated grant into the carry chains of
-the bank counters and the address generators. In ``5c18572`` only the bank
-request keeps the hard reset gate, and the second layout passes every check
-of ``make pnr``: 527,235 instances and 152 macros, setup +189.64 ps at the
-slow corner, hold +18.41 ps at the fast corner, no pin over the slew,
-capacitance or fan-out limit, no router DRC violation and no unrouted net.
-``make lec PNR_UNIT=mbp_top LEC_WALL=5400`` ran twice on this layout and
-ended both times without an answer (exit 2) after about 41 minutes, so
-the whole-block layout of the final RTL is not proved equal to its RTL.
-It is listed in the known issues.
+The channel's first layout with the flopped head flags, on ``1e62c3d``,
+missed setup by 25.51 ps on the paths from the segment length input
+through the arriving output's bank to the step request, which
+``5fff1c3`` mends by selecting the segment last.
+
+The whole default build was laid out by ``make pnr PNR_UNIT=mbp_top`` on
+the commits of the table below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Figure
+     - ``d08825d``
+     - ``5c18572``
+     - ``5fff1c3``
+   * - Instances and macros
+     - not recorded
+     - 527,235 and 152
+     - 529,018 and 152
+   * - Setup at the slow corner
+     - -44.66 ps, 48 endpoints (``rst_ni`` through the gated grant)
+     - +189.64 ps
+     - +268.12 ps
+   * - Hold at the fast corner
+     - +23.32 ps
+     - +18.41 ps
+     - +14.03 ps
+   * - Router DRC, unrouted, slew, capacitance and fan-out
+     - 0 router DRC, the others not recorded
+     - 0
+     - 0
+   * - ``make lec PNR_UNIT=mbp_top LEC_WALL=5400``
+     - not run
+     - no answer (exit 2) in two runs, about 41 minutes each
+     - pass (exit 0), about 10 minutes
 
 ``make gls`` ran the 13 tests of ``dv/tests/gls_list.txt`` on the
-synthesized netlist of ``5c18572``, and all pass with every output known
-after reset.
+synthesized netlist of ``5fff1c3``, and all pass with every output known
+after reset. No ECO or metal change was made, and every layout above was run
+from synthesis of its commit.
 
 Misses
 ======

@@ -26,8 +26,6 @@ found by a test, a probe or by reading the design, each with its reason.
      - A younger operation without stores retires at most 4 cycles before a DEMAP without start rule 5, but a retire-counter poll, its reaction and the two-cycle ownership hand-over take longer, so the words saved by the DMA would still be complete. ``top_demap_order`` catches a missing rule 5 through the retire-log comparison with the model and the count of held starts (``demap_held``), and mutant M077, which removes the hold, is killed that way
    * - DEMAP keeps the dump-period check
      - A ``POST`` period above 4096 is a configuration error of every operation, so it faults a DEMAP too, although DEMAP never dumps. The specification keeps the rule to treat every operation alike
-   * - The whole-block layout of the final RTL is not proved equal
-     - ``make pnr PNR_UNIT=mbp_top`` on commit ``5c18572`` passes every check at 2712.67 ps (setup +189.64 ps, hold +18.41 ps), but ``make lec PNR_UNIT=mbp_top LEC_WALL=5400`` ended without an answer (exit 2) in both runs, after about 41 minutes each, with no relation found between the registers. The units whose RTL changed (``mbp_xbar``, ``mbp_dma``, ``mbp_ctl``, ``mbp_dfe_chan``) were proved equal alone. The first whole-block layout at this clock, on ``d08825d``, missed setup by 44.66 ps on paths from ``rst_ni`` into the crossbar's counters, which ``5c18572`` mended
    * - Synthesis margins move between runs
      - Synthesis gives the same netlist for the same inputs, but a change in one unit moves the margins of others by up to about 250 ps, because synthesis leaves some nets of 49 to 122 loads without a buffer tree. Misses of this kind were mended in the RTL each time they appeared (Marbach-BBP Implementation, sections Radix-4 Datapath and Sign-Off at 368.64 MHz). A maximum fan-out in the constraints made the front end miss by up to 257.6 ps and was not taken. The next change of any unit can bring such a miss back, and ``make synth`` must be run on every change
    * - The release whole-block layout misses the slew check and is not proved equal

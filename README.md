@@ -72,7 +72,7 @@ built to change no behaviour of release 1.0 apart from what the
 specification states for the guard index, which differs only while outputs
 wait in an output FIFO, and for the encodings that DEMAP and its two
 configuration registers take. Every test of the release passes on them.
-Their figures are given in the results table. After them the DMA's descriptor start, completions and abort record, the crossbar's grant at a hand-over and the WFI resume with `mstatus.MIE` at 0 were mended, and the constraints set the clock at 368.64 MHz. Their figures end the table, and the synthesis miss on the final RTL is listed in the known issues. The other items
+Their figures are given in the results table. After them the DMA's descriptor start, completions and abort record, the crossbar's grant at a hand-over and the WFI resume with `mstatus.MIE` at 0 were mended, the constraints set the clock at 368.64 MHz, and the front end's store decision and the crossbar's ownership command check were reordered to meet it without a change at the ports. Their figures end the table. The other items
 of later work (SECDED on the banks and a third cluster for Doppler search)
 are not built.
 
@@ -251,9 +251,14 @@ also holds its constraints and layout settings.
 | Coverage with those mends | 99.7% of lines, 99.3% of branches (target 90%), 123 of 123 cover points hit | `make coverage`, same run |
 | Formal proofs with those mends | all 8 tasks pass, unbounded, with the crossbar grant rule among the proved properties | `make formal`, same run |
 | Full CI run with those mends | 50.0 minutes with every stage passed, the coverage stage being the longest, while layouts, equivalence checks and gate-level runs ran beside it on the 8-core machine. This is above the half-hour aim | `.ci/run`, same run |
-| Synthesis at 368.64 MHz (2712.67 ps, no uncertainty or derate) | missed on commit 5c18572, the final RTL: default build -132.0 ps with 776 failing endpoints, on front-end yield paths into the crossbar grant (listed in the known issues). Best figures of the two runs: default build +17.8 ps on d08825d, minimal build +52.8 ps on 1d81c51. The minimal build was not run on 5c18572 | `make synth`, `make synth SYNTH_BUILD=min` |
-| Unit layouts at 368.64 MHz | `mbp_xbar`, `mbp_dma`, `mbp_ctl` and `mbp_dfe_chan` routed with no violation and positive setup and hold at both corners (worst setup +7.00 ps, `mbp_dfe_chan`, worst hold +6.04 ps, `mbp_xbar`), each proved equal to its RTL. Figures of each unit in doc/implementation.rst | `make pnr`, `make lec` on the RTL of commit 5c18572 |
-| Layout of the whole block at 368.64 MHz | 527,235 instances routed with no DRC, slew, capacitance or fan-out violation, setup +189.64 ps, hold +18.41 ps on commit 5c18572. Its equivalence check ended without an answer (exit 2) in both runs, after about 41 minutes each, so it is not proved (listed in the known issues) | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` |
-| Synthesized netlist at 368.64 MHz | the 13 tests of `dv/tests/gls_list.txt` pass, every output known after reset | `make gls GLS_TESTS=` on commit 5c18572 |
+| Tests on the final RTL | 342 runs pass (177 of them from random registers), none fail, and the model's 193 self-tests pass | `make test`, run of `.ci/run` on a clean clone of commit 5fff1c3 |
+| Mutants on the final RTL | 75 rows: 64 killed, 10 proved equivalent, 1 waived (M050, as before) | `make mutants`, same run |
+| Coverage on the final RTL | 99.7% of lines, 99.4% of branches (target 90%), 123 of 123 cover points hit | `make coverage`, same run |
+| Formal proofs on the final RTL | all 8 tasks pass, unbounded | `make formal`, same run |
+| Full CI run on the final RTL | 63.8 minutes with every stage passed, while two whole-block layouts, an equivalence check, a coverage run and gate-level runs ran beside it on the 8-core machine. This is above the half-hour aim | `.ci/run`, same run |
+| Synthesis at 368.64 MHz (2712.67 ps, no uncertainty or derate) | default build +116.8 ps, minimal build +114.2 ps, every unit met, on commit 5fff1c3, the final RTL. Earlier runs missed on commit 5c18572: default build -132.0 ps on the front-end yields into the crossbar grant, minimal build -12.3 ps on the ownership command check into the controller's trap value (run on 1e62c3d, same minimal RTL) | `make synth`, `make synth SYNTH_BUILD=min` |
+| Unit layouts at 368.64 MHz | `mbp_xbar` and `mbp_dfe_chan` on commit 5fff1c3, `mbp_dma` and `mbp_ctl` on 5c18572 (their RTL unchanged since) routed with no violation and positive setup and hold at both corners (worst setup +13.02 ps and worst hold +1.82 ps, both `mbp_dfe_chan`), each proved equal to its RTL. Figures of each unit in doc/implementation.rst | `make pnr`, `make lec` |
+| Layout of the whole block at 368.64 MHz | 529,018 instances and 152 macros routed with no DRC, slew, capacitance or fan-out violation, setup +268.12 ps, hold +14.03 ps on commit 5fff1c3, the final RTL. Proved equal to its RTL (exit 0), where the layout of 5c18572 had ended without an answer in both runs | `make pnr PNR_UNIT=mbp_top`, `make lec PNR_UNIT=mbp_top` |
+| Synthesized netlist at 368.64 MHz | the 13 tests of `dv/tests/gls_list.txt` pass, every output known after reset | `make gls GLS_TESTS=` on commit 5fff1c3 |
 
-Synthesis timing moves from run to run, as listed in the known issues.
+Synthesis margins move between runs, as listed in the known issues.
