@@ -1648,7 +1648,9 @@ of ``5c18572`` stand.
 The channel's first layout with the flopped head flags, on ``1e62c3d``,
 missed setup by 25.51 ps on the paths from the segment length input
 through the arriving output's bank to the step request, which
-``5fff1c3`` mends by selecting the segment last.
+``5fff1c3`` mends by selecting the segment last. The hold margins of
+``mbp_dfe_chan`` (+1.82 ps) and ``mbp_xbar`` (+4.06 ps) are below 5 ps but
+positive at both corners.
 
 The whole default build was laid out by ``make pnr PNR_UNIT=mbp_top`` on
 the commits of the table below.
