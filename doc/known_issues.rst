@@ -26,6 +26,8 @@ found by a test, a probe or by reading the design, each with its reason.
      - A younger operation without stores retires at most 4 cycles before a DEMAP without start rule 5, but a retire-counter poll, its reaction and the two-cycle ownership hand-over take longer, so the words saved by the DMA would still be complete. ``top_demap_order`` catches a missing rule 5 through the retire-log comparison with the model and the count of held starts (``demap_held``), and mutant M077, which removes the hold, is killed that way
    * - DEMAP keeps the dump-period check
      - A ``POST`` period above 4096 is a configuration error of every operation, so it faults a DEMAP too, although DEMAP never dumps. The specification keeps the rule to treat every operation alike
+   * - Two job tests near their wall-clock limit under load
+     - ``top_job_chain`` and ``top_job_quiet`` (random-register seeds) take about 390 s under the coverage simulator on a quiet machine, against the 900 s limit of their rows in ``dv/tests/list.txt``. A coverage run on commit ``1e62c3d`` with a load average of 33 to 39 on 8 cores stopped both at the limit, at 97.7% and 93.4% of their cycles, which fails the coverage stage. Run again alone, both passed every check against the model. The limit was not raised
    * - Synthesis margins move between runs
      - Synthesis gives the same netlist for the same inputs, but a change in one unit moves the margins of others by up to about 250 ps, because synthesis leaves some nets of 49 to 122 loads without a buffer tree. Misses of this kind were mended in the RTL each time they appeared (Marbach-BBP Implementation, sections Radix-4 Datapath and Sign-Off at 368.64 MHz). A maximum fan-out in the constraints made the front end miss by up to 257.6 ps and was not taken. The next change of any unit can bring such a miss back, and ``make synth`` must be run on every change
    * - The release whole-block layout misses the slew check and is not proved equal
